@@ -690,6 +690,65 @@ figure (``make test``)                                  test                resu
 CapsuleResp with header digest, backlogged, PDUs        tx_build_rate_resp  0.665 a cycle
 ======================================================  ==================  =============
 
+Fencing
+-------
+
+``ero_ctl`` runs every fence over one fence bus (``fence_cmd_t``: step and
+connection) that reaches every unit, and each unit that takes part in a step
+answers it with a one-cycle acknowledge on its own line (``FACK_*``).
+
+Opening. A fatal event on any error port, or a FENCE write, sets the
+connection's pending-mark bit, unless its fence is already open or complete or
+the connection is disabled. A round-robin picker over the pending-mark bits
+sends one ``FS_MARK`` a cycle, so faults raised by several units in one cycle
+are never lost, and the bit moves to a pending-sequence vector. A FENCE
+write's response waits until its mark has been sent. On the mark:
+
+- ingress discards the connection's bytes, its input FIFO included, and sends
+  a fence marker slice down the pipeline. Parse passes the marker and drops
+  every slice of the connection behind it, but never a close;
+- place stops picking the connection and drops its held completions;
+- intake returns the connection's new requests as CAP_FLUSHED;
+- the scheduler takes the connection off its active list at its next visit,
+  starts no job of it and drops its window credit as it arrives.
+
+Sequence. A second picker takes one connection at a time from the
+pending-sequence vector and runs the steps below. Each waits for the
+acknowledges of its units. The steps are slow (the sweep alone is 1,024
+cycles) but run for one connection at a time only after it has stopped, so
+they cost no throughput of other connections.
+
+=============  ================  ===========================================================
+step           acknowledged by   the unit acknowledges when
+=============  ================  ===========================================================
+FS_QUIESCE     place, intake     place: every pick of the connection has left its pipeline and
+                                 every W beat it issued has been sent; intake: its context
+                                 write in progress is done and every ready event of the
+                                 connection has reached the builder
+FS_FLUSH       rx_buf            the fence marker has passed the buffer's input, both lists
+                                 of the connection are freed and their credit is retired
+FS_SWEEP       place             the connection's write responses and extent fetches have
+                                 returned, and one sweep of the context table has invalidated
+                                 every context owned by a connection marked at its start
+FS_TXDROP      sched, build      sched: the connection is off the active list and its window
+                                 and deficit are zero; build: its queued requests are returned
+                                 as CAP_FLUSHED and retired, its jobs have left (those not yet
+                                 started on tx without sending), and its reads have returned
+=============  ================  ===========================================================
+
+Then the fence-complete entry is pushed into the fault FIFO and the
+connection is FENCED. The fault FIFO is a RAM FIFO of ``CONNS`` entries, and
+each connection has at most one entry, because disabling waits until it has
+been popped.
+
+Every unit keeps its own fenced bit of the connection from the mark to the
+next enable, and the enable clears it together with the unit's other state of
+the connection. The close flag is taken at the rx port and sets CLOSED in
+``ero_ctl``. Digest-error counters sit in a one-read-one-write RAM, one word
+per connection, and are incremented by read-modify-write from the error port
+of parse, which raises at most one event a cycle. A register read of the
+counters takes the read port in a cycle without an increment.
+
 RAMs
 ----
 

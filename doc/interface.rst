@@ -409,36 +409,58 @@ AXI read error                                      connection faulted
 request over the pool cap, or pool full             CAP_RETRY
 ==================================================  ==========================================================
 
-A faulted connection stops placing data, releases its buffer share and is
-reported in the fault FIFO, while the other connections continue. Records of
-the connection that are already in the receive buffer may still be delivered
-after its fault, but none claims success for data that was not all placed.
-Every event is logged with its FATAL bit. An AXI write error is logged once for
-each failed write. Notices carry status 0. A CAP_H2C_DONE counts every byte
-placed, including those of a PDU whose data digest was wrong.
+A fatal event (every row above marked "connection faulted") opens a fence on
+its connection. The event is logged with its FATAL bit, and the fence runs
+even when the error log is full. Events of a connection whose fence is
+already open are logged and open nothing. Every other event is logged too.
+An AXI write error is logged once for each failed write. Notices carry status
+0. A CAP_H2C_DONE counts every byte placed, including those of a PDU whose
+data digest was wrong.
 
 Fencing
 -------
 
-A fault or a fence written by firmware runs one sequence per connection.
+A fence opens on a fatal event of an enabled connection, or when firmware
+writes the connection to FENCE while it is enabled and has no fence. A FENCE
+write for a connection that is disabled or already fenced is ignored. A
+connection has at most one fence from its enable to its disable.
 
-1. The connection is marked fenced. Receive discards its bytes from then on,
-   and intake returns its new requests as CAP_FLUSHED.
-2. Intake finishes any context write in progress and acknowledges. Place
-   stops picking the connection, emits nothing more of it (no data, no control
-   records, no held completions), finishes the write beats it has issued and
-   acknowledges.
-3. The receive buffer frees the connection's records and their credit.
-4. Once intake has acknowledged, the buffer has flushed, and the connection's
-   write responses and extent fetches have all returned, place sweeps the
-   context table once and invalidates every context owned by a connection
-   fenced at that moment.
-5. Transmit drops the connection's queued requests (each returned as
-   CAP_FLUSHED), its jobs and its window, once its reads have returned.
-6. The fault FIFO gets a fence-complete entry and the interrupt is raised.
+When the fence opens, the connection stops at once:
 
-Firmware may enable the connection again only after fence-complete and the
-close flag. It then starts with fresh state and a fresh grant of G.
+- Every byte of the connection taken on rx after the fence opens is discarded.
+  For a FENCE write, that is every byte taken after the write's response. For
+  a fault, it is every byte after the PDU that raised it.
+- Intake returns the connection's new requests as CAP_FLUSHED.
+- Place starts no new write burst of the connection and passes none of its
+  records to cap or the exception queue more than 64 cycles after the fence
+  opens. Bursts already started finish their W beats.
+- The scheduler sends no new segment of the connection. A segment already
+  started on tx is finished.
+
+The fence then completes in the background. When it completes, no AXI
+transfer of the connection is outstanding, no context owned by it is valid,
+its records are gone from the receive buffer, each of its requests accepted
+on wr has been answered (CAP_WR_DONE for a request that was sent with NOTIFY,
+CAP_FLUSHED for every request dropped, sent in part or not at all), and its
+send window is zero. No byte of the connection leaves tx after it completes.
+The fault FIFO then gets a fence-complete entry with the connection and the
+code of the event that opened the fence (``ERR_FENCE_CMD`` for a FENCE write),
+and IRQ_STATUS.FAULT rises. Fences of different connections complete in any
+order, and each takes at most about 1,200 cycles once its writes, reads and
+extent fetches have returned.
+
+Data already placed before the fence opens stays placed. A record of the
+connection may still reach cap until the fence has been open 64 cycles, but
+no completion claims success for data that was not all placed.
+
+Credit granted and not yet used stays reserved through the fence. The
+connection's buffered bytes and every byte discarded after the fence are
+retired without a grant, and the close flag retires the rest. Once the fence
+has completed and the close flag has arrived, the connection holds no credit.
+Firmware then pops its fault entry and disables the connection, which returns
+its G to GUAR_FREE. An enable after that starts with fresh receive and
+transmit state, a zero window, cleared digest-error counters and a new grant
+of G.
 
 Registers
 ---------
@@ -467,12 +489,18 @@ address    name             type  fields
 0x118      MODE_K           RW    cap K in bytes (19..0), multiple of 64
 0x11C      MODE_CMD         RW    write 1: commit the staged fields to MODE_CONN; write 2: load MODE_CONN's entry into the staged fields. Read: BUSY (0), REFUSED (1), REASON (7..4)
 0x120      GUAR_FREE        RO    bytes of the buffer not yet given out as G
+0x124      FENCE            WO    connection to fence (9..0)
+0x128      CONN_STATUS      RO    MODE_CONN's connection: ENABLED (0), FENCING (1), FENCED (2), CLOSED (3), REPORTED (4)
+0x12C      DIGEST_ERRS      RO    MODE_CONN's connection: header digest errors (15..0), data digest errors (31..16)
+0x140      FAULT_STATUS     RO    entries in the fault FIFO (10..0)
+0x144      FAULT_HEAD       RO    oldest entry: connection (9..0), code (20..16), VALID (31)
+0x148      FAULT_POP        WO    any write removes the oldest entry
 0x180      ERR_STATUS       RO    entries in the error log (7..0)
 0x184      ERR_HEAD         RO    oldest entry: connection (9..0), code (20..16), FATAL (24), VALID (31)
 0x188      ERR_TAG          RO    oldest entry: CID or TTAG (15..0)
 0x18C      ERR_POP          WO    any write removes the oldest entry
 0x190      ERR_OVERFLOW     RW    reports lost because the log was full (15..0); a write clears it
-0x1C0      IRQ_STATUS       RO    EXQ (0): exception queue not empty; ERR (2): error log not empty
+0x1C0      IRQ_STATUS       RO    EXQ (0): exception queue not empty, FAULT (1): fault FIFO not empty, ERR (2): error log not empty
 0x1C4      IRQ_ENABLE       RW    one enable per IRQ_STATUS bit, reset 0
 0x200      EXQ_STATUS       RO    head record: connection (9..0), length in bytes (24..16), records (30..26), VALID (31)
 0x204      EXQ_POP          WO    any write removes the head record
@@ -481,6 +509,15 @@ address    name             type  fields
 
 ``o_irq`` is high while any bit of IRQ_STATUS is set together with its
 enable. It follows the status one cycle later.
+
+CONN_STATUS shows the connection selected in MODE_CONN. FENCING is set
+while its fence is open and FENCED once it has completed, CLOSED once the close
+flag has arrived since the enable, and REPORTED while its fence-complete entry
+is in the fault FIFO. All four clear when the connection is enabled.
+DIGEST_ERRS counts ERR_HDGST and ERR_DDGST events of that connection, each
+saturating at 65,535, and is cleared when the connection is enabled. It is
+backed by RAM, so a read waits for the init sweep. The fault FIFO holds 1,024
+entries and can't overflow, because a connection has at most one entry in it.
 
 The error log holds 64 entries. Each entry is one event of the table in
 "Errors and faults", with the code of ``err_code_e``. A report that finds the
@@ -518,10 +555,9 @@ REASON    cause
 3         the connection is being enabled and GUAR_FREE is less than its G
 4         an alignment code other than 0, 1, 3, 7, 15 or 31
 5         WEIGHT zero, or MSS below 128
-6         ENABLE cleared on an enabled connection whose fence has not completed
+6         ENABLE cleared on an enabled connection that is not FENCED and CLOSED, or is REPORTED
 7         MODE_MAXH2C below 4,096 or not a multiple of 4
 ========  ===================================================================
 
 A commit that keeps ENABLE set may change every field but the role, G and K.
-An enabled connection's G stays given out until it is disabled. Fencing is not
-built yet, so an enabled connection can't be disabled in this release.
+An enabled connection's G stays given out until it is disabled.

@@ -48,6 +48,12 @@ module ero_ctl
     input  logic                 i_exq_first,
     input  logic                 i_exq_last,
 
+    // Fencing
+    output fence_cmd_t                  o_fence,
+    input  logic       [FENCE_ACKS-1:0] i_fence_ack,
+    input  logic                        i_close_valid,  // close flag taken on rx
+    input  logic       [ CONN_ID_W-1:0] i_close_conn,
+
     input  logic i_units_init_done,
     output logic o_init_done,
     output logic o_irq
@@ -510,6 +516,11 @@ module ero_ctl
   // Mode accesses wait for the sweep of the mode table. Plain registers answer at once.
   assign o_init_done = mode_state_r != MODE_INIT && i_units_init_done;
   assign o_irq = irq_r;
+
+  // FENCE
+  logic unused_fence;
+  assign unused_fence = ^{i_fence_ack, i_close_valid, i_close_conn};
+  assign o_fence = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

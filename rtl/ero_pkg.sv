@@ -376,6 +376,31 @@ package ero_pkg;
     logic [TAG_W-1:0]     tag;    // CID or TTAG where it applies
   } err_t;
 
+  // Fence steps on the fence bus from ero_ctl. A mark is sent for every fence as it opens. The
+  // other steps run for one connection at a time, each answered by an acknowledge of every unit
+  // that takes part in it.
+  typedef enum logic [2:0] {
+    FS_MARK    = 3'd0,  // stop taking bytes, picks and requests of the connection
+    FS_QUIESCE = 3'd1,  // place and intake finish what they started (both acknowledge)
+    FS_FLUSH   = 3'd2,  // the receive buffer frees both lists (rx_buf acknowledges)
+    FS_SWEEP   = 3'd3,  // place sweeps the context table (place acknowledges)
+    FS_TXDROP  = 3'd4   // transmit drops requests, jobs and window (sched and build acknowledge)
+  } fence_step_e;
+
+  typedef struct packed {
+    logic                 valid;
+    fence_step_e          step;
+    logic [CONN_ID_W-1:0] conn;
+  } fence_cmd_t;
+
+  // Acknowledge lines of the fence bus
+  localparam int unsigned FACK_RXBUF = 0;
+  localparam int unsigned FACK_PLACE = 1;
+  localparam int unsigned FACK_INTAKE = 2;
+  localparam int unsigned FACK_SCHED = 3;
+  localparam int unsigned FACK_BUILD = 4;
+  localparam int unsigned FENCE_ACKS = 5;
+
   // TRANSMIT SCHEDULER (ero_tx_sched)
   localparam int unsigned TXS_MIN_JOB = 64;  // a smaller deficit waits for the next quantum
 

@@ -88,12 +88,16 @@ module ero_place
     output logic                 o_exq_last,
 
     // Configuration and errors
-    input  logic     i_cfg_valid,
-    input  cfg_wr_t  i_cfg,
-    input  glb_cfg_t i_glb,
-    output logic     o_err_valid,
-    output err_t     o_err,
-    output logic     o_init_done
+    input  logic       i_cfg_valid,
+    input  cfg_wr_t    i_cfg,
+    input  glb_cfg_t   i_glb,
+    output logic       o_err_valid,
+    output err_t       o_err,
+    // Fence bus
+    input  fence_cmd_t i_fence,
+    output logic       o_fence_ack,
+
+    output logic o_init_done
 );
 
   function automatic logic [CONN_ID_W-1:0] wide_conn(input logic [CONN_W-1:0] narrow);
@@ -781,6 +785,11 @@ module ero_place
     end
     o_err <= wr_err_valid ? wr_err : ext_err_valid ? ext_err : plan_err;
   end
+
+  // FENCE
+  logic unused_fence;
+  assign unused_fence = ^i_fence;
+  assign o_fence_ack  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -37,6 +37,10 @@ module ero_rx_buf
     input logic      i_need_valid,
     input rxb_need_t i_need,
 
+    // Fence bus
+    input  fence_cmd_t i_fence,
+    output logic       o_fence_ack,
+
     output logic o_init_done
 );
 
@@ -392,6 +396,11 @@ module ero_rx_buf
       .o_rdy_data             (o_rdy_data),
       .o_rdy_ctl              (o_rdy_ctl)
   );
+
+  // FENCE
+  logic unused_fence;
+  assign unused_fence = ^i_fence;
+  assign o_fence_ack  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

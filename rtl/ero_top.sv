@@ -121,6 +121,9 @@ module ero_top
   logic build_init_done;
   logic [ERR_SOURCES-1:0] err_valid;
   err_t err[ERR_SOURCES];
+  fence_cmd_t fence;
+  logic [FENCE_ACKS-1:0] fence_ack;
+  logic close_valid;
 
   // RECEIVE: INGRESS
   logic slice_valid;
@@ -144,8 +147,8 @@ module ero_top
       .i_rx_tuser    (i_rx_tuser),
       .i_cfg_valid   (cfg_valid),
       .i_cfg         (cfg),
-      .i_fence_valid (1'b0),
-      .i_fence_conn  ('0),
+      .i_fence_valid (fence.valid && fence.step == FS_MARK),
+      .i_fence_conn  (fence.conn),
       .o_slice_valid (slice_valid),
       .o_slice       (slice),
       .i_slice_credit(slice_credit),
@@ -273,6 +276,8 @@ module ero_top
       .o_rd         (rd_beat),
       .i_need_valid (need_valid),
       .i_need       (need),
+      .i_fence      (fence),
+      .o_fence_ack  (fence_ack[FACK_RXBUF]),
       .o_init_done  (rxbuf_init_done)
   );
 
@@ -375,6 +380,8 @@ module ero_top
       .i_glb        (glb),
       .o_err_valid  (err_valid[2]),
       .o_err        (err[2]),
+      .i_fence      (fence),
+      .o_fence_ack  (fence_ack[FACK_PLACE]),
       .o_init_done  (place_init_done)
   );
 
@@ -438,6 +445,8 @@ module ero_top
       .o_retire_ready(retire_ready),
       .i_retire_conn (retire_conn),
       .i_retire_entry(retire_entry),
+      .i_fence       (fence),
+      .o_fence_ack   (fence_ack[FACK_INTAKE]),
       .o_init_done   (intake_init_done)
   );
 
@@ -488,6 +497,8 @@ module ero_top
       .i_done_conn  (done_conn),
       .i_done_max   (done_max),
       .i_done_used  (done_used),
+      .i_fence      (fence),
+      .o_fence_ack  (fence_ack[FACK_SCHED]),
       .o_init_done  (sched_init_done)
   );
 
@@ -564,6 +575,8 @@ module ero_top
       .o_ntc         (build_ntc),
       .o_err_valid   (err_valid[3]),
       .o_err         (err[3]),
+      .i_fence       (fence),
+      .o_fence_ack   (fence_ack[FACK_BUILD]),
       .o_init_done   (build_init_done)
   );
 
@@ -642,6 +655,9 @@ module ero_top
   );
 
   // CONTROL
+  // The close flag counts as arrived when the beat that carries it is taken on rx.
+  assign close_valid = i_rx_tvalid && o_rx_tready && i_rx_tlast && i_rx_tuser.close;
+
   ero_ctl #(
       .CONNS      (CONNS),
       .CONTEXTS   (CONTEXTS),
@@ -679,6 +695,10 @@ module ero_top
       .i_exq_nbytes(exq_nbytes),
       .i_exq_first(exq_first),
       .i_exq_last(exq_last),
+      .o_fence(fence),
+      .i_fence_ack(fence_ack),
+      .i_close_valid(close_valid),
+      .i_close_conn(i_rx_tuser.conn),
       .i_units_init_done(ingress_init_done && parse_init_done && rxbuf_init_done &&
                          place_init_done && intake_init_done && sched_init_done &&
                          build_init_done),

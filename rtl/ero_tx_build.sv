@@ -77,6 +77,10 @@ module ero_tx_build
     output logic o_err_valid,
     output err_t o_err,
 
+    // Fence bus
+    input  fence_cmd_t i_fence,
+    output logic       o_fence_ack,
+
     output logic o_init_done
 );
 
@@ -393,6 +397,11 @@ module ero_tx_build
   );
 
   assign o_init_done = plan_init_done && read_init_done;
+
+  // FENCE
+  logic unused_fence;
+  assign unused_fence = ^i_fence;
+  assign o_fence_ack  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

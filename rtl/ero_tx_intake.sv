@@ -52,6 +52,10 @@ module ero_tx_intake
     input  logic     [  CONN_ID_W-1:0] i_retire_conn,
     input  logic     [TXB_ENTRY_W-1:0] i_retire_entry,
 
+    // Fence bus
+    input  fence_cmd_t i_fence,
+    output logic       o_fence_ack,
+
     output logic o_init_done
 );
 
@@ -601,6 +605,11 @@ module ero_tx_intake
   logic unused_intake;
   assign unused_intake = ^{next_rdata_unused, entry_ready_r, i_wr_tkeep, b_single_r, i_retire_conn,
                           cur_hdr.rsvd, cur_hdr.rsvd1, cur_hdr.rsvd2, cur_hdr.rsvd3};
+
+  // FENCE
+  logic unused_fence;
+  assign unused_fence = ^i_fence;
+  assign o_fence_ack  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

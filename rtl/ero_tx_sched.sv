@@ -38,6 +38,10 @@ module ero_tx_sched
     input logic [         15:0] i_done_max,
     input logic [         15:0] i_done_used,
 
+    // Fence bus
+    input  fence_cmd_t i_fence,
+    output logic       o_fence_ack,
+
     output logic o_init_done
 );
 
@@ -675,6 +679,11 @@ module ero_tx_sched
     o_job_conn[CONN_W-1:0] = job_conn_r;
   end
   assign o_job_bytes = job_bytes_r;
+
+  // FENCE
+  logic unused_fence;
+  assign unused_fence = ^i_fence;
+  assign o_fence_ack  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -9,5 +9,8 @@ package ero_env_pkg;
   `include "ero_env_tests.svh"
   `include "ero_env_tx.svh"
   `include "ero_env_tx_tests.svh"
+  `include "ero_env_fence_tests.svh"
+  `include "ero_env_ctl_tests.svh"
+  `include "ero_env_target_tests.svh"
 
 endpackage

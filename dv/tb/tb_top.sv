@@ -187,6 +187,9 @@ module tb_top #(
     env.trace = $test$plusargs("trace");
     test = create_test(test_name, env);
     if (test == null) test = create_tx_test(test_name, env);
+    if (test == null) test = create_fence_test(test_name, env);
+    if (test == null) test = create_ctl_test(test_name, env);
+    if (test == null) test = create_target_test(test_name, env);
     if (test == null) begin
       $display("FAIL tb_top: no test named %s", test_name);
       $fatal(1, "tb_top: no test named %s", test_name);

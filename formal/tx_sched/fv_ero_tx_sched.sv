@@ -101,6 +101,8 @@ module fv_ero_tx_sched
       .i_done_conn  (i_done_conn),
       .i_done_max   (done_max),
       .i_done_used  (i_done_used),
+      .i_fence      ('0),
+      .o_fence_ack  (),
       .o_init_done  (init_done)
   );
 

@@ -176,6 +176,8 @@ module tb_ero_place;
       .i_glb        (glb),
       .o_err_valid  (err_valid),
       .o_err        (err),
+      .i_fence       ('0),
+      .o_fence_ack   (),
       .o_init_done  (init_done)
   );
 

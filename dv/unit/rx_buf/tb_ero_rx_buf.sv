@@ -78,6 +78,8 @@ module tb_ero_rx_buf;
       .o_rd         (beat),
       .i_need_valid (need_valid),
       .i_need       (need),
+      .i_fence       ('0),
+      .o_fence_ack   (),
       .o_init_done  (init_done)
   );
 

@@ -145,6 +145,8 @@ module tb_ero_tx_build;
       .o_retire_ready(retire_ready),
       .i_retire_conn (retire_conn),
       .i_retire_entry(retire_entry),
+      .i_fence       ('0),
+      .o_fence_ack   (),
       .o_init_done   (intake_init_done)
   );
 
@@ -174,6 +176,8 @@ module tb_ero_tx_build;
       .i_done_conn  (done_conn),
       .i_done_max   (done_max),
       .i_done_used  (done_used),
+      .i_fence       ('0),
+      .o_fence_ack   (),
       .o_init_done  (sched_init_done)
   );
 
@@ -238,6 +242,8 @@ module tb_ero_tx_build;
       .o_ntc         (build_ntc),
       .o_err_valid   (err_valid),
       .o_err         (err),
+      .i_fence       ('0),
+      .o_fence_ack   (),
       .o_init_done   (build_init_done)
   );
 

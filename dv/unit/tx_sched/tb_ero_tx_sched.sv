@@ -75,6 +75,8 @@ module tb_ero_tx_sched;
       .i_done_conn  (done_conn),
       .i_done_max   (done_max),
       .i_done_used  (done_used),
+      .i_fence       ('0),
+      .o_fence_ack   (),
       .o_init_done  (init_done)
   );
 

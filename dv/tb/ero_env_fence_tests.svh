@@ -1,0 +1,3 @@
+function automatic ero_test create_fence_test(string name, ero_env env);
+  return null;
+endfunction
