@@ -64,3 +64,12 @@ TESTS += tx_build_small:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build_small.f
 TESTS += tx_build_rate_data:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1:+test=rate_data
 TESTS += tx_build_rate_resp:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1:+test=rate_resp
 TESTS += tx_build_window_tiny:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1,2:+test=window_tiny
+
+# Receive targets, boundaries and connection switches, and the request pool under floods
+TESTS += top_rx_rate_full:tb_top:dv/tb/tb_top_full.f:1:+test=rx_rate
+TESTS += top_rx_resp_rate_full:tb_top:dv/tb/tb_top_full.f:1:+test=rx_resp_rate
+TESTS += top_host_stall_full:tb_top:dv/tb/tb_top_full.f:1:+test=host_stall
+TESTS += top_wr_flood:tb_top:dv/tb/tb_top_small.f:1:+test=wr_flood
+TESTS += top_pool_windowless_full:tb_top:dv/tb/tb_top_full.f:1:+test=pool_windowless
+TESTS += top_boundaries:tb_top:dv/tb/tb_top_small.f:1,2:+test=boundaries,random-start=ero_top
+TESTS += top_boundaries_full:tb_top:dv/tb/tb_top_full.f:1:+test=boundaries

@@ -162,9 +162,15 @@ class ero_tcp_rx_source;
   int unsigned segment_max = 1448;
   int unsigned small_percent = 20;  // SEGMENT_MIXED: share of 1..63-byte segments
   int unsigned stay_percent = 0;  // chance of staying on the previous connection
+  int unsigned return_percent = 0;  // chance of going back to the one before it
   int unsigned separate_close_percent = 50;  // close on its own empty beat
+  bit weighted;  // pick connections in proportion to their pending bytes
+  bit whole_segments;  // prefer connections whose credit covers a whole segment
+  int unsigned cuts[int unsigned][$];  // planned segment sizes, ahead of the size mode
+  longint unsigned short_segments;  // cut short by credit
 
   local int last_conn = -1;
+  local int prior_conn = -1;  // last connection before last_conn
 
   function new(ero_random rng);
     this.rng = rng;
@@ -227,6 +233,29 @@ class ero_tcp_rx_source;
     endcase
   endfunction
 
+  local function bit planned(int unsigned conn);
+    return cuts.exists(conn) && cuts[conn].size() != 0;
+  endfunction
+
+  // Bytes the next segment of a connection would carry with enough credit
+  local function int unsigned wanted(int unsigned conn);
+    int unsigned size = planned(conn) ? cuts[conn][0] : segment_bytes;
+    return (size > connections[conn].pending.size()) ? connections[conn].pending.size() : size;
+  endfunction
+
+  local function int unsigned pick_weighted(const ref int unsigned candidates[$]);
+    longint unsigned total = 0;
+    longint unsigned point;
+    foreach (candidates[i]) total += 64'(connections[candidates[i]].pending.size()) + 64'd1;
+    point = rng.range64(0, total - 1);
+    foreach (candidates[i]) begin
+      longint unsigned weight = 64'(connections[candidates[i]].pending.size()) + 64'd1;
+      if (point < weight) return candidates[i];
+      point -= weight;
+    end
+    return candidates[candidates.size()-1];
+  endfunction
+
   // Next segment on any eligible connection; null when none can send
   function ero_segment next_segment();
     int unsigned candidates[$];
@@ -234,22 +263,42 @@ class ero_tcp_rx_source;
     ero_rx_connection state;
     ero_segment segment;
     int unsigned count;
+    int unsigned size;
 
     foreach (active[i]) if (eligible(active[i])) candidates.push_back(active[i]);
     if (candidates.size() == 0) return null;
+    if (whole_segments) begin
+      int unsigned covered[$];
+      foreach (candidates[i])
+      if (connections[candidates[i]].credit >= longint'(wanted(candidates[i])))
+        covered.push_back(candidates[i]);
+      if (covered.size() != 0) candidates = covered;
+    end
 
-    conn = candidates[rng.range(0, candidates.size()-1)];
+    if (weighted) conn = pick_weighted(candidates);
+    else conn = candidates[rng.range(0, candidates.size()-1)];
     if (last_conn >= 0 && rng.chance(stay_percent))
       foreach (candidates[i]) if (candidates[i] == last_conn) conn = last_conn;
+    if (return_percent != 0 && conn != last_conn && prior_conn >= 0 && rng.chance(return_percent))
+      foreach (candidates[i]) if (candidates[i] == prior_conn) conn = prior_conn;
+    if (conn != last_conn) prior_conn = last_conn;
     last_conn = conn;
     state = connections[conn];
 
     segment = new();
     segment.conn = conn;
     segment.stream_offset = state.sent;
-    count = draw_size();
+    size = planned(conn) ? cuts[conn][0] : draw_size();
+    count = size;
     if (count > state.pending.size()) count = state.pending.size();
-    if (longint'(count) > state.credit) count = 32'(state.credit);
+    if (longint'(count) > state.credit) begin
+      count = 32'(state.credit);
+      short_segments++;
+    end
+    if (planned(conn)) begin
+      if (count >= cuts[conn][0]) void'(cuts[conn].pop_front());
+      else cuts[conn][0] -= count;
+    end
     for (int unsigned i = 0; i < count; i++) segment.bytes.push_back(state.pending.pop_front());
     state.credit -= longint'(count);
     state.sent += longint'(count);

@@ -71,3 +71,83 @@ class ero_traffic;
     end
   endfunction
 endclass
+
+// PDU LAYOUT OF A BYTE STREAM
+// Where each PDU of a well-formed stream starts, where its header and header
+// digest end, and where it ends, read from the common headers alone
+class ero_pdu_span;
+  byte unsigned pdu_type;
+  longint unsigned start;
+  longint unsigned header_end;  // after the header digest, when there is one
+  longint unsigned finish;
+endclass
+
+function automatic void pdu_spans(const ref byte unsigned bytes[$], input longint unsigned base,
+                                  ref ero_pdu_span spans[$]);
+  longint unsigned at = 0;
+  while (at + 64'(COMMON_HEADER_BYTES) <= 64'(bytes.size())) begin
+    ero_pdu_span span = new();
+    int unsigned start = 32'(at);
+    int unsigned digest = ((bytes[start+CH_FLAGS] & HDGSTF_MASK) != 0) ? DIGEST_BYTES : 0;
+    longint unsigned plen = 64'(get_le32(bytes, start + CH_PLEN));
+    span.pdu_type = bytes[start+CH_TYPE];
+    span.start = base + at;
+    span.header_end = span.start + 64'(bytes[start+CH_HLEN]) + 64'(digest);
+    span.finish = span.start + plen;
+    spans.push_back(span);
+    if (plen == 0) break;
+    at += plen;
+  end
+endfunction
+
+// SEGMENT PLANS
+// Cuts a stream into segments of mostly one beat or less. A share of the
+// headers is cut twice between its first byte and the end of its header
+// digest, so it and its digest arrive in three segments.
+class ero_segment_plan;
+  ero_random rng;
+  int unsigned split_percent = 40;  // headers cut in three segments
+  int unsigned beat_percent = 50;  // segments of 1 to 64 bytes
+  int unsigned whole_percent = 25;  // of one to four whole beats, the rest up to long_max
+  int unsigned long_max = 400;
+  int unsigned header_splits[byte unsigned];  // by PDU type
+
+  function new(ero_random rng);
+    this.rng = rng;
+  endfunction
+
+  function void plan(const ref ero_pdu_span spans[$], input longint unsigned total,
+                     ref int unsigned cuts[$]);
+    longint unsigned points[$];
+    longint unsigned at = 0;
+    int unsigned next = 0;
+
+    foreach (spans[i]) begin
+      longint unsigned span = spans[i].header_end - spans[i].start;
+      longint unsigned first;
+      longint unsigned second;
+      if (span < 3 || !rng.chance(split_percent)) continue;
+      first  = spans[i].start + rng.range64(1, span - 2);
+      second = rng.range64(first + 1, spans[i].header_end - 1);
+      points.push_back(first);
+      points.push_back(second);
+      if (!header_splits.exists(spans[i].pdu_type)) header_splits[spans[i].pdu_type] = 0;
+      header_splits[spans[i].pdu_type]++;
+    end
+
+    while (at < total) begin
+      int unsigned pick = rng.range(0, 99);
+      longint unsigned size;
+      longint unsigned stop;
+      if (pick < beat_percent) size = rng.range64(1, 64'(BEAT_BYTES));
+      else if (pick < beat_percent + whole_percent) size = 64'(BEAT_BYTES) * rng.range64(1, 4);
+      else size = rng.range64(64'(BEAT_BYTES) + 1, 64'(long_max));
+      stop = at + size;
+      while (next < points.size() && points[next] <= at) next++;
+      if (next < points.size() && points[next] < stop) stop = points[next];
+      if (stop > total) stop = total;
+      cuts.push_back(32'(stop - at));
+      at = stop;
+    end
+  endfunction
+endclass

@@ -1068,7 +1068,11 @@ class ero_env;
     if (settled()) begin
       foreach (credit.connections[conn]) if (live(conn)) credit.check_quiet(conn);
       board.final_accounting();
-    end
+    end else
+      fail($sformatf(
+           "byte accounting and idle credit not checked, the run did not settle:%s",
+           pending_summary()
+           ));
 
     // A fault may drop what its connection had not yet delivered
     foreach (model.errors[i])

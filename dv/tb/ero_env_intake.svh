@@ -4,6 +4,8 @@
 class ero_env_intake;
   int unsigned pool_cap = POOL_CAP_RESET;
   int unsigned pool_size = 512;  // requests of all connections
+  int unsigned pool_reserve = 128;  // last free entries, kept for connections holding few
+  int unsigned reserve_holding = 4;  // a connection holding this many is kept out of them
   int unsigned pool_used;
   int unsigned errors;
   longint unsigned accepted;
@@ -53,7 +55,8 @@ class ero_env_intake;
     end
     if (!stored.exists(conn)) stored[conn] = 0;
     if ((retrying[conn] && !request.restart) || stored[conn] >= pool_cap
-        || pool_used >= pool_size) begin
+        || pool_used >= pool_size
+        || (stored[conn] >= reserve_holding && pool_size - pool_used <= pool_reserve)) begin
       retrying[conn] = 1'b1;
       owe(request, CAP_RETRY);
       retries++;
