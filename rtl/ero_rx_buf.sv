@@ -41,6 +41,10 @@ module ero_rx_buf
     input  fence_cmd_t i_fence,
     output logic       o_fence_ack,
 
+    // Close flags applied to credit
+    output logic                 o_close_valid,
+    output logic [CONN_ID_W-1:0] o_close_conn,
+
     output logic o_init_done
 );
 
@@ -202,6 +206,8 @@ module ero_rx_buf
   logic [POS_W-1:0] ctl_readable_frontier;
   logic ctl_readable_rec_end;
   logic ctl_readable_ready;
+  logic [CONN_A_W-1:0] probe_conn;
+  logic probe_busy;
 
   ero_rx_buf_store #(
       .CONNS      (CONNS),
@@ -256,7 +262,9 @@ module ero_rx_buf
       .o_ctl_readable_conn    (ctl_readable_conn),
       .o_ctl_readable_frontier(ctl_readable_frontier),
       .o_ctl_readable_rec_end (ctl_readable_rec_end),
-      .i_ctl_readable_ready   (ctl_readable_ready)
+      .i_ctl_readable_ready   (ctl_readable_ready),
+      .i_probe_conn           (probe_conn),
+      .o_probe_busy           (probe_busy)
   );
 
   // DRAIN
@@ -265,7 +273,13 @@ module ero_rx_buf
   logic drain_event_valid;
   logic [CONN_A_W-1:0] drain_event_conn;
   logic [CELLS_W-1:0] drain_event_cells;
+  logic drain_event_flush;
   logic drain_event_room;
+  logic flush_len_valid;
+  logic [CONN_A_W-1:0] flush_len_conn;
+  logic [POS_W-1:0] flush_data_len;
+  logic [POS_W-1:0] flush_ctl_len;
+  logic flush_done;
 
   assign rd_fire = i_rd_valid && o_rd_ready;
 
@@ -304,7 +318,13 @@ module ero_rx_buf
       .o_event_valid         (drain_event_valid),
       .o_event_conn          (drain_event_conn),
       .o_event_cells         (drain_event_cells),
+      .o_event_flush         (drain_event_flush),
       .i_event_room          (drain_event_room),
+      .i_flush_valid         (flush_len_valid),
+      .i_flush_conn          (flush_len_conn),
+      .i_flush_data_len      (flush_data_len),
+      .i_flush_ctl_len       (flush_ctl_len),
+      .o_flush_done          (flush_done),
       .o_rd_valid            (o_rd_valid),
       .i_rd_ready            (i_rd_ready),
       .o_rd                  (o_rd)
@@ -317,6 +337,14 @@ module ero_rx_buf
   logic msg_all_arrived;
   logic msg_need_reset;
   logic [31:0] reserved_total;
+  logic close_valid;
+  logic [CONN_A_W-1:0] close_conn;
+
+  assign o_close_valid = close_valid;
+  always_comb begin
+    o_close_conn = '0;
+    o_close_conn[CONN_A_W-1:0] = close_conn;
+  end
 
   ero_rx_buf_credit #(
       .CONNS      (CONNS),
@@ -340,6 +368,7 @@ module ero_rx_buf
       .i_drain_event_valid   (drain_event_valid),
       .i_drain_event_conn    (drain_event_conn),
       .i_drain_event_cells   (drain_event_cells),
+      .i_drain_event_flush   (drain_event_flush),
       .o_drain_event_room    (drain_event_room),
       .o_rxcr_valid          (o_rxcr_valid),
       .i_rxcr_ready          (i_rxcr_ready),
@@ -352,10 +381,15 @@ module ero_rx_buf
       .o_reset_valid         (reset_valid),
       .i_reset_ready         (reset_ready),
       .o_reset_conn          (reset_conn),
-      .o_reserved_total      (reserved_total)
+      .o_reserved_total      (reserved_total),
+      .o_close_valid         (close_valid),
+      .o_close_conn          (close_conn)
   );
 
   // READY AND STATUS
+  logic flush_valid;
+  logic flush_ready;
+
   ero_rx_buf_ready #(
       .CONNS(CONNS)
   ) u_ready (
@@ -389,6 +423,13 @@ module ero_rx_buf
       .i_msg_all_arrived      (msg_all_arrived),
       .i_msg_need_reset       (msg_need_reset),
       .o_msg_ready            (msg_ready),
+      .i_flush_valid          (flush_valid),
+      .i_flush_conn           (probe_conn),
+      .o_flush_ready          (flush_ready),
+      .o_flush_valid          (flush_len_valid),
+      .o_flush_conn           (flush_len_conn),
+      .o_flush_data_len       (flush_data_len),
+      .o_flush_ctl_len        (flush_ctl_len),
       .i_stat_valid           (i_stat_valid),
       .i_stat_conn            (i_stat_conn),
       .o_stat_valid           (o_stat_valid),
@@ -397,10 +438,80 @@ module ero_rx_buf
       .o_rdy_ctl              (o_rdy_ctl)
   );
 
-  // FENCE
-  logic unused_fence;
-  assign unused_fence = ^i_fence;
-  assign o_fence_ack  = 1'b0;
+  // FENCE FLUSH
+  // A flush starts once the connection's fence marker has left the write side and the store holds
+  // no write or readable position of it. The ready logic then drops the readable bytes of both
+  // lists and hands their lengths to the drain, which frees the cells. The marker bits are
+  // cleared by the list reset of the next enable.
+  typedef enum logic [1:0] {
+    FENCE_IDLE,
+    FENCE_WAIT,   // for the marker and the store
+    FENCE_READY,  // the flush waits for its slot in the ready logic
+    FENCE_DRAIN   // the drain frees the cells
+  } fence_state_e;
+
+  fence_state_e fence_state_r;
+  logic [CONN_A_W-1:0] fence_conn_r;
+  logic [CONNS-1:0] marked_r;
+  logic fence_ack_r;
+  logic flush_cmd;
+
+  assign flush_cmd   = i_fence.valid && i_fence.step == FS_FLUSH;
+  assign probe_conn  = fence_conn_r;
+  assign flush_valid = fence_state_r == FENCE_READY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marked_r <= '0;
+    end else begin
+      if (chunk_event_valid && chunk_event_fence) begin
+        marked_r[chunk_event_conn] <= 1'b1;
+      end
+      if (head_reset_valid) begin
+        marked_r[head_reset_conn] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_state_r <= FENCE_IDLE;
+      fence_ack_r   <= 1'b0;
+    end else begin
+      fence_ack_r <= 1'b0;
+      case (fence_state_r)
+        FENCE_IDLE: begin
+          if (flush_cmd) begin
+            fence_state_r <= FENCE_WAIT;
+          end
+        end
+        FENCE_WAIT: begin
+          if (marked_r[fence_conn_r] && !probe_busy) begin
+            fence_state_r <= FENCE_READY;
+          end
+        end
+        FENCE_READY: begin
+          if (flush_ready) begin
+            fence_state_r <= FENCE_DRAIN;
+          end
+        end
+        default: begin
+          if (flush_done) begin
+            fence_state_r <= FENCE_IDLE;
+            fence_ack_r   <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fence_state_r == FENCE_IDLE && flush_cmd) begin
+      fence_conn_r <= i_fence.conn[CONN_A_W-1:0];
+    end
+  end
+
+  assign o_fence_ack = fence_ack_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -425,6 +536,25 @@ module ero_rx_buf
   a_no_need_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done_r |-> !i_need_valid && !i_stat_valid);
+
+  // Fence flushes
+  a_flush_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_cmd |-> fence_state_r == FENCE_IDLE);
+
+  a_flush_conn_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_cmd |-> 32'(i_fence.conn) < CONNS);
+
+  // After its marker a connection sends no record byte, only credit and its close.
+  a_no_bytes_after_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chunk_valid && o_chunk_ready && marked_r[i_chunk.conn[CONN_A_W-1:0]] |->
+      i_chunk.nbytes == '0);
+
+  // Nothing of the connection is written or made readable once its flush has started.
+  a_flush_after_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_state_r == FENCE_READY || fence_state_r == FENCE_DRAIN |-> !probe_busy);
 `endif
 
 endmodule

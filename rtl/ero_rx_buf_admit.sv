@@ -28,6 +28,7 @@ module ero_rx_buf_admit
     input  logic                i_drain_event_valid,
     input  logic [CONN_A_W-1:0] i_drain_event_conn,
     input  logic [ CELLS_W-1:0] i_drain_event_cells,
+    input  logic                i_drain_event_flush,
     output logic                o_drain_event_room,
 
     input  logic                i_wait_valid,  // head of the wait queue
@@ -49,6 +50,7 @@ module ero_rx_buf_admit
     output logic [   RES_W-1:0] o_event_released,
     output logic                o_event_close,
     output logic                o_event_fence,
+    output logic                o_event_flush,
     output logic                o_event_enable,
     output logic [CREDIT_W-1:0] o_event_guar,
     output logic [CREDIT_W-1:0] o_event_cap
@@ -81,6 +83,7 @@ module ero_rx_buf_admit
     logic [RES_W-1:0]    released;
     logic                close;
     logic                fence;
+    logic                flush;
     logic                enable;
     logic [CREDIT_W-1:0] guar;
     logic [CREDIT_W-1:0] cap;
@@ -95,6 +98,8 @@ module ero_rx_buf_admit
   logic cfg_empty;
   logic cfg_full;
   logic [CONN_A_W-1:0] cfg_conn;
+  logic cfg_chunk_queued;  // a close or marker event of the connection is queued
+  logic cfg_drain_queued;  // a flush event of the connection is queued
   logic cfg_enable;
   logic [CREDIT_W-1:0] cfg_guar;
   logic [CREDIT_W-1:0] cfg_cap;
@@ -154,7 +159,9 @@ module ero_rx_buf_admit
       .o_key(chunk_conn),
       .o_fields(chunk_fields),
       .o_flags(chunk_flags),
-      .o_count(chunk_count)
+      .o_count(chunk_count),
+      .i_probe_key(cfg_conn),
+      .o_probe_hit(cfg_chunk_queued)
   );
 
   ero_rx_buf_merge_fifo #(
@@ -169,14 +176,16 @@ module ero_rx_buf_admit
       .i_valid (i_drain_event_valid),
       .i_key   (i_drain_event_conn),
       .i_fields(i_drain_event_cells),
-      .i_flags (1'b0),
+      .i_flags (i_drain_event_flush),
       .o_room  (o_drain_event_room),
       .o_valid (drain_valid),
       .i_ready (drain_pop),
       .o_key   (drain_conn),
       .o_fields(drain_cells),
       .o_flags (drain_flags),
-      .o_count (drain_count)
+      .o_count (drain_count),
+      .i_probe_key(cfg_conn),
+      .o_probe_hit(cfg_drain_queued)
   );
 
   event_t event_out;
@@ -184,7 +193,9 @@ module ero_rx_buf_admit
   // ADMISSION
   // An event enters only when no event of its connection sits in S1 to S4 of the engine, so the
   // one write it can miss is the one made in its own read cycle. Configuration writes never
-  // grant, so they need room only in the message queue.
+  // grant, so they need room only in the message queue. A write that enables waits while a
+  // close, fence marker or flush event of its connection is queued, so an enable never overtakes
+  // the events that end the connection's previous life. Other events and every disable may pass.
   logic [3:0] busy_match;
   logic cfg_ok;
   logic chunk_ok;
@@ -205,7 +216,9 @@ module ero_rx_buf_admit
     return busy;
   endfunction
 
-  assign cfg_ok = cfg_valid && i_room_msg && !conn_busy(cfg_conn, i_busy_valid, i_busy_conn);
+  assign cfg_ok = cfg_valid && i_room_msg && !conn_busy(
+      cfg_conn, i_busy_valid, i_busy_conn
+  ) && !(cfg_enable && (cfg_chunk_queued || cfg_drain_queued));
   assign chunk_ok = chunk_valid && i_room_msg && i_room_grant && !conn_busy(
       chunk_conn, i_busy_valid, i_busy_conn
   );
@@ -261,6 +274,10 @@ module ero_rx_buf_admit
       EV_DRAIN: begin
         event_out.conn  = drain_conn;
         event_out.freed = RES_W'({drain_cells, 6'd0});
+        // A flush fences the connection's credit itself, because the marker's event may still
+        // wait in the chunk queue.
+        event_out.flush = drain_flags;
+        event_out.fence = drain_flags;
       end
       default: begin
         event_out.conn = i_wait_conn;
@@ -285,14 +302,14 @@ module ero_rx_buf_admit
   assign o_event_released = event_out.released;
   assign o_event_close = event_out.close;
   assign o_event_fence = event_out.fence;
+  assign o_event_flush = event_out.flush;
   assign o_event_enable = event_out.enable;
   assign o_event_guar = event_out.guar;
   assign o_event_cap = event_out.cap;
   assign o_cfg_ready = cfg_push_ready;
 
   logic unused_queue_status;
-  assign unused_queue_status = ^{cfg_count, cfg_empty, cfg_full, chunk_count, drain_count,
-                                 drain_flags};
+  assign unused_queue_status = ^{cfg_count, cfg_empty, cfg_full, chunk_count, drain_count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -30,6 +30,7 @@ module ero_rx_buf_credit
     input  logic                i_drain_event_valid,
     input  logic [CONN_A_W-1:0] i_drain_event_conn,
     input  logic [ CELLS_W-1:0] i_drain_event_cells,
+    input  logic                i_drain_event_flush,
     output logic                o_drain_event_room,
 
     output logic    o_rxcr_valid,
@@ -46,7 +47,11 @@ module ero_rx_buf_credit
     input  logic                i_reset_ready,
     output logic [CONN_A_W-1:0] o_reset_conn,
 
-    output logic [31:0] o_reserved_total
+    output logic [31:0] o_reserved_total,
+
+    // A close flag applied to the connection's credit
+    output logic                o_close_valid,
+    output logic [CONN_A_W-1:0] o_close_conn
 );
 
   // The buffer sets aside two cells per connection for partly filled cells, so reservations and
@@ -92,6 +97,7 @@ module ero_rx_buf_credit
     logic [RES_W-1:0]    released;
     logic                close;
     logic                fence;
+    logic                flush;     // the drain freed the lists of a fenced connection
     logic                enable;
     logic [CREDIT_W-1:0] guar;
     logic [CREDIT_W-1:0] cap;
@@ -169,6 +175,7 @@ module ero_rx_buf_credit
   logic [RES_W-1:0] admit_released;
   logic admit_close;
   logic admit_fence;
+  logic admit_flush;
   logic admit_enable;
   logic [CREDIT_W-1:0] admit_guar;
   logic [CREDIT_W-1:0] admit_cap;
@@ -266,6 +273,7 @@ module ero_rx_buf_credit
       .i_drain_event_valid   (i_drain_event_valid),
       .i_drain_event_conn    (i_drain_event_conn),
       .i_drain_event_cells   (i_drain_event_cells),
+      .i_drain_event_flush   (i_drain_event_flush),
       .o_drain_event_room    (o_drain_event_room),
       .i_wait_valid          (wait_valid),
       .i_wait_conn           (wait_conn),
@@ -284,6 +292,7 @@ module ero_rx_buf_credit
       .o_event_released      (admit_released),
       .o_event_close         (admit_close),
       .o_event_fence         (admit_fence),
+      .o_event_flush         (admit_flush),
       .o_event_enable        (admit_enable),
       .o_event_guar          (admit_guar),
       .o_event_cap           (admit_cap)
@@ -300,6 +309,7 @@ module ero_rx_buf_credit
     s0_event.released = admit_released;
     s0_event.close = admit_close;
     s0_event.fence = admit_fence;
+    s0_event.flush = admit_flush;
     s0_event.enable = admit_enable;
     s0_event.guar = admit_guar;
     s0_event.cap = admit_cap;
@@ -609,6 +619,27 @@ module ero_rx_buf_credit
 
   assign o_reserved_total = reserved_total_r;
 
+  // CLOSE REPORT
+  // Reported once the close has been written back, so a later enable of the connection is
+  // applied after it.
+  logic close_valid_r;
+  logic [CONN_A_W-1:0] close_conn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_valid_r <= 1'b0;
+    end else begin
+      close_valid_r <= s5_part.valid && s5_part.closed && !s5_part.old_state.closed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    close_conn_r <= s5_part.conn;
+  end
+
+  assign o_close_valid = close_valid_r;
+  assign o_close_conn  = close_conn_r;
+
   logic unused_queue_status;
   assign unused_queue_status = ^{reset_empty, reset_full, wait_count, wait_full, msg_empty, msg_full,
                                  s5_part.is_cfg, s5_part.may_lend, s5_part.amount_lend,
@@ -774,6 +805,28 @@ module ero_rx_buf_credit
 
   a_msg_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_push_ready);
+
+  // Once its lists are flushed and its close has arrived, a connection holds no credit, which
+  // its next enable finds.
+  logic [CONNS-1:0] flushed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flushed_r <= '0;
+    end else if (s2_event.valid) begin
+      if (s2_event.kind == EV_DRAIN && s2_event.flush) begin
+        flushed_r[s2_event.conn] <= 1'b1;
+      end
+      if (s2_part.need_reset) begin
+        flushed_r[s2_event.conn] <= 1'b0;
+      end
+    end
+  end
+
+  a_flushed_and_closed_hold_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_event.valid && s2_part.need_reset && flushed_r[s2_event.conn] && s2_state.closed |->
+      s2_state.reserved == '0);
 
   a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,7 +8,8 @@ module ero_rx_buf_drain
     localparam int CELLS = RXBUF_BYTES / CELL_BYTES,
     localparam int CELL_W = $clog2(CELLS),
     localparam int CELLS_W = 14,
-    localparam int REQ_LEN_W = 13
+    localparam int REQ_LEN_W = 13,
+    localparam int POS_W = CREDIT_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,7 +48,14 @@ module ero_rx_buf_drain
     output logic                o_event_valid,
     output logic [CONN_A_W-1:0] o_event_conn,
     output logic [ CELLS_W-1:0] o_event_cells,
+    output logic                o_event_flush,
     input  logic                i_event_room,
+
+    input  logic                i_flush_valid,
+    input  logic [CONN_A_W-1:0] i_flush_conn,
+    input  logic [   POS_W-1:0] i_flush_data_len,
+    input  logic [   POS_W-1:0] i_flush_ctl_len,
+    output logic                o_flush_done,
 
     output logic         o_rd_valid,
     input  logic         i_rd_ready,
@@ -90,6 +98,43 @@ module ero_rx_buf_drain
     end
     return result;
   endfunction
+
+  // FLUSH SIGNALS
+  typedef enum logic [2:0] {
+    FLUSH_IDLE,
+    FLUSH_HEAD,   // reads the heads of both lists
+    FLUSH_START,  // the heads are in the RAM's read data
+    FLUSH_WALK,   // frees the cells of the data list, then of the control list
+    FLUSH_EVENT   // sends the freed cells to the credit engine
+  } flush_state_e;
+
+  localparam int FLUSH_PATIENCE = 8;  // cycles a flush waits before it claims a cycle
+  localparam int FLUSH_CELLS_W = CELL_W + 1;
+
+  flush_state_e flush_state_r;
+  logic [CONN_A_W-1:0] flush_conn_r;
+  logic [POS_W-1:0] flush_data_len_r;
+  logic [POS_W-1:0] flush_ctl_len_r;
+  list_e flush_list_r;
+  logic [CELL_W-1:0] flush_cell_r;
+  logic flush_from_next_r;  // the current cell is the next pointer read in the last cycle
+  logic [CELL_W-1:0] flush_cell;
+  logic [FLUSH_CELLS_W-1:0] flush_left_r;  // cells still to free in the current list
+  logic [FLUSH_CELLS_W-1:0] flush_ctl_cells_r;
+  logic [CELL_W-1:0] flush_ctl_cell_r;
+  logic [CELLS_W-1:0] flush_freed_r;
+  logic [$clog2(FLUSH_PATIENCE)-1:0] flush_wait_r;
+  logic flush_claim_r;  // the walker and request loads hold for the flush in this cycle
+  logic flush_steal_r;  // the head RAM read data belongs to the flush
+  logic flush_wants;
+  logic flush_slot;
+  logic flush_head_read;
+  logic flush_hold;
+  logic flush_step;
+  logic flush_free_r;
+  logic [CELL_W-1:0] flush_free_cell_r;
+  logic flush_event;
+  logic flush_done_r;
 
   // REQUEST QUEUES
   // Control requests wait apart from data requests and leave first, so a control read overtakes
@@ -199,7 +244,7 @@ module ero_rx_buf_drain
   // A waiting control request holds data back until its length arrives, so data never passes it.
   logic next_free;
 
-  assign next_free = (!next_valid_r || next_taken) && !i_init_valid;
+  assign next_free = (!next_valid_r || next_taken) && !i_init_valid && !flush_head_read;
   assign ctl_fifo_pop = ctl_fifo_valid && next_free && trim_here;
   assign data_fifo_pop = data_fifo_valid && !ctl_fifo_valid && next_free;
   assign fifo_pop = ctl_fifo_pop || data_fifo_pop;
@@ -207,7 +252,14 @@ module ero_rx_buf_drain
   assign trim_take = ctl_fifo_pop;
   assign trim_pop = trim_take && trim_valid;
   assign trim_direct = trim_take && !trim_valid;
-  assign ram_raddr = fifo_pop ? fifo_req.conn[CONN_A_W-1:0] : next_req_r.conn[CONN_A_W-1:0];
+  always_comb begin
+    ram_raddr = next_req_r.conn[CONN_A_W-1:0];
+    if (flush_head_read) begin
+      ram_raddr = flush_conn_r;
+    end else if (fifo_pop) begin
+      ram_raddr = fifo_req.conn[CONN_A_W-1:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,7 +295,7 @@ module ero_rx_buf_drain
       .WIDTH($bits(word_t))
   ) u_head_ram (
       .i_clk  (i_clk),
-      .i_re   (fifo_pop || next_valid_r),
+      .i_re   (fifo_pop || next_valid_r || flush_head_read),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
@@ -304,12 +356,12 @@ module ero_rx_buf_drain
   assign last = w_last_r;
   assign leave = !w_last_r || w_end_leave_r;
 
-  assign o_read_valid = w_active_r && cells_credit && (!last || i_event_room);
+  assign o_read_valid = w_active_r && cells_credit && (!last || i_event_room) && !flush_claim_r;
   assign o_read_cell = cur_cell;
   // A bank claimed for a control cell write is not read in this cycle, and the walker holds.
   assign issue = o_read_valid && i_read_grant;
-  assign o_next_read_valid = issue;
-  assign o_next_read_cell = cur_cell;
+  assign o_next_read_valid = issue || flush_step;
+  assign o_next_read_cell = flush_step ? flush_cell : cur_cell;
   assign complete = issue && last;
   assign walker_free = !w_active_r || complete;
 
@@ -428,7 +480,7 @@ module ero_rx_buf_drain
       w_list_r == next_req_r.list && !w_end_leave_r &&
       next_req_r.len <= REQ_LEN_W'(end_room);
   assign load = next_valid_r && next_req_r.len != '0 && walker_free && meta_room && i_event_room &&
-      !i_init_valid && !(complete && follows_in_cell) && !reset_valid;
+      !i_init_valid && !(complete && follows_in_cell) && !reset_valid && !flush_hold;
   assign empty_load = next_valid_r && next_req_r.len == '0 && meta_room && !i_init_valid;
   assign carry_cell = complete ? cur_cell : carry_cell_r;
 
@@ -497,7 +549,7 @@ module ero_rx_buf_drain
 
   // A request that ends inside its carried cell is taken only while the walker is idle.
   assign zero_cell_load = next_valid_r && next_req_r.len != '0 && !w_active_r && meta_room &&
-      i_event_room && !i_init_valid && !reset_valid && idle_carry_only;
+      i_event_room && !i_init_valid && !reset_valid && idle_carry_only && !flush_hold;
   assign finish_cells = complete ? w_freed_r + CELLS_W'(leave) :
       CELLS_W'(zero_cell_load && idle_carry_leave);
 
@@ -512,7 +564,9 @@ module ero_rx_buf_drain
     end else begin
       w_word_r <= w_word;
       w_pend_r <= 1'b0;
-      carry_valid_r <= carry_next_valid;
+      // A flush step reads the next pointer RAM, whose held output a later carried start would
+      // use, so the step ends the carry.
+      carry_valid_r <= carry_next_valid && !flush_step;
       if (complete) begin
         w_word_r <= finish_word;
         w_pend_r <= finish_pend;
@@ -656,8 +710,8 @@ module ero_rx_buf_drain
     free_cell_r <= (issue && leave) ? cur_cell : carry_cell;
   end
 
-  assign o_free_push_valid = free_push_r;
-  assign o_free_push_cell  = free_cell_r;
+  assign o_free_push_valid = free_push_r || flush_free_r;
+  assign o_free_push_cell  = flush_free_r ? flush_free_cell_r : free_cell_r;
   // The credit event leaves one cycle after the completion, so the bank grant does not reach
   // the credit queue. Its room counts two events for this reason.
   logic event_valid_r;
@@ -674,9 +728,10 @@ module ero_rx_buf_drain
     event_cells_r <= finish_cells;
   end
 
-  assign o_event_valid = event_valid_r;
-  assign o_event_conn  = event_conn_r;
-  assign o_event_cells = event_cells_r;
+  assign o_event_valid = event_valid_r || flush_event;
+  assign o_event_conn  = flush_event ? flush_conn_r : event_conn_r;
+  assign o_event_cells = flush_event ? flush_freed_r : event_cells_r;
+  assign o_event_flush = flush_event;
 
   // ALIGNMENT INPUTS
   logic [BEAT_W-1:0] cell_queue_data;
@@ -770,8 +825,123 @@ module ero_rx_buf_drain
                                  cell_queue_full, meta_count, meta_empty, meta_full};
 
   // FENCE FLUSH
-  // A list flush is a request that walks and frees a whole list without producing beats. It
-  // belongs in the request queue above, next to the place requests.
+  // A flush frees every cell of both lists of a fenced connection up to the tail cells, which
+  // stay with the lists. It walks the next pointers one cell a cycle without reading the banks,
+  // in cycles that neither the walker nor a request load needs: it reads the head RAM only while
+  // no request waits, and steps only while the walker is idle. After FLUSH_PATIENCE cycles
+  // without such a cycle it claims one, so a busy drain slows by at most one cycle in nine while
+  // a flush runs. Place has stopped reading the connection, so nothing else touches its lists.
+  assign flush_wants = flush_state_r == FLUSH_HEAD ||
+      (flush_state_r == FLUSH_WALK && flush_left_r != '0);
+  assign flush_slot = flush_claim_r ||
+      ((flush_state_r == FLUSH_HEAD) ? !next_valid_r : (!w_active_r && !next_valid_r));
+  assign flush_head_read = flush_state_r == FLUSH_HEAD && flush_slot && !i_init_valid;
+  assign flush_step = flush_state_r == FLUSH_WALK && flush_left_r != '0 && flush_slot;
+  assign flush_hold = flush_claim_r || flush_steal_r;
+  assign flush_cell = flush_from_next_r ? i_next_read_value : flush_cell_r;
+  // The walker's event leaves one cycle after its decision, so an event sent in a cycle without
+  // one of the walker's never meets it, and the room covers both.
+  assign flush_event = flush_state_r == FLUSH_EVENT && !event_valid_r && i_event_room;
+  assign o_flush_done = flush_done_r;
+
+  // Heads as the walker would start from them
+  word_t flush_word;
+  logic [POS_W:0] flush_data_end;
+  logic [POS_W:0] flush_ctl_end;
+
+  always_comb begin
+    if (hw_valid_r && hw_conn_r == flush_conn_r) begin
+      flush_word = hw_word;
+    end else if (lw_valid_r && lw_conn_r == flush_conn_r) begin
+      flush_word = lw_word_r;
+    end else begin
+      flush_word = ram_rdata;
+    end
+    flush_data_end = (POS_W + 1)'(flush_word.data.offset) + (POS_W + 1)'(flush_data_len_r);
+    flush_ctl_end  = (POS_W + 1)'(flush_word.ctl.offset) + (POS_W + 1)'(flush_ctl_len_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_state_r <= FLUSH_IDLE;
+      flush_claim_r <= 1'b0;
+      flush_steal_r <= 1'b0;
+      flush_wait_r  <= '0;
+      flush_free_r  <= 1'b0;
+      flush_done_r  <= 1'b0;
+    end else begin
+      flush_steal_r <= flush_head_read;
+      flush_free_r  <= flush_step;
+      flush_done_r  <= flush_event;
+      if (!flush_wants || flush_slot) begin
+        flush_wait_r <= '0;
+      end else begin
+        flush_wait_r <= flush_wait_r + 1'b1;
+      end
+      flush_claim_r <= flush_wants && !flush_slot && flush_wait_r == ($clog2(
+          FLUSH_PATIENCE
+      ))'(FLUSH_PATIENCE - 1);
+
+      case (flush_state_r)
+        FLUSH_IDLE: begin
+          if (i_flush_valid) begin
+            flush_state_r <= FLUSH_HEAD;
+          end
+        end
+        FLUSH_HEAD: begin
+          if (flush_head_read) begin
+            flush_state_r <= FLUSH_START;
+          end
+        end
+        FLUSH_START: begin
+          flush_state_r <= FLUSH_WALK;
+        end
+        FLUSH_WALK: begin
+          if (flush_left_r == '0 && flush_list_r == LIST_CTL) begin
+            flush_state_r <= FLUSH_EVENT;
+          end
+        end
+        default: begin
+          if (flush_event) begin
+            flush_state_r <= FLUSH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flush_free_cell_r <= flush_cell;
+    if (flush_state_r == FLUSH_IDLE && i_flush_valid) begin
+      flush_conn_r <= i_flush_conn;
+      flush_data_len_r <= i_flush_data_len;
+      flush_ctl_len_r <= i_flush_ctl_len;
+      flush_freed_r <= '0;
+    end
+    if (flush_state_r == FLUSH_START) begin
+      flush_list_r <= LIST_DATA;
+      flush_cell_r <= flush_word.data.cell_id;
+      flush_from_next_r <= 1'b0;
+      flush_left_r <= FLUSH_CELLS_W'(flush_data_end >> OFF_W);
+      flush_ctl_cell_r <= flush_word.ctl.cell_id;
+      flush_ctl_cells_r <= FLUSH_CELLS_W'(flush_ctl_end >> OFF_W);
+    end
+    if (flush_state_r == FLUSH_WALK) begin
+      if (flush_step) begin
+        flush_left_r <= flush_left_r - 1'b1;
+        flush_from_next_r <= 1'b1;
+        flush_freed_r <= flush_freed_r + 1'b1;
+      end else if (flush_left_r == '0 && flush_list_r == LIST_DATA) begin
+        flush_list_r <= LIST_CTL;
+        flush_cell_r <= flush_ctl_cell_r;
+        flush_from_next_r <= 1'b0;
+        flush_left_r <= flush_ctl_cells_r;
+      end else begin
+        flush_cell_r <= flush_cell;
+        flush_from_next_r <= 1'b0;
+      end
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -807,6 +977,55 @@ module ero_rx_buf_drain
   a_carry_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load && carried |-> start_head.offset != '0);
+
+  // Flushes
+  a_flush_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush_valid |-> flush_state_r == FLUSH_IDLE);
+
+  a_flush_one_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(free_push_r && flush_free_r));
+
+  a_flush_walker_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_step |-> !issue && !load && !zero_cell_load);
+
+  a_flush_head_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_head_read |-> !fifo_pop && !load && !zero_cell_load);
+
+  // The lists of one connection hold at most every free cell besides their own tail cells.
+  a_flush_within_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_state_r == FLUSH_START |->
+      32'(flush_data_end >> OFF_W) + 32'(flush_ctl_end >> OFF_W) <= CELLS - 2 * CONNS);
+
+  // Place has stopped reading a connection before its flush, so no read of it is queued or
+  // in flight. Every request ends with one last beat, and beats of one list keep request order.
+  logic [CONN_A_W-1:0] reads_open[2][$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_open[0].delete();
+      reads_open[1].delete();
+    end else begin
+      if (i_req_valid) begin
+        reads_open[int'(i_req.list)].push_back(i_req.conn[CONN_A_W-1:0]);
+      end
+      if (o_rd_valid && i_rd_ready && o_rd.last && reads_open[int'(o_rd.list)].size() != 0) begin
+        void'(reads_open[int'(o_rd.list)].pop_front());
+      end
+      if (i_flush_valid) begin
+        for (int list = 0; list < 2; list++) begin
+          for (int index = 0; index < reads_open[list].size(); index++) begin
+            a_flush_after_reads :
+            assert (reads_open[list][index] != i_flush_conn)
+            else $error("flush of connection %0d with a read of list %0d open", i_flush_conn, list);
+          end
+        end
+      end
+    end
+  end
 
 `endif
 

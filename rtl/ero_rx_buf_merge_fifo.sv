@@ -13,13 +13,15 @@ module ero_rx_buf_merge_fifo #(
     input  logic [         KEY_W-1:0] i_key,
     input  logic [FIELDS*FIELD_W-1:0] i_fields,
     input  logic [         FLAGS-1:0] i_flags,
-    output logic                      o_room,    // two more events fit
+    output logic                      o_room,       // two more events fit
     output logic                      o_valid,
     input  logic                      i_ready,
     output logic [         KEY_W-1:0] o_key,
     output logic [FIELDS*FIELD_W-1:0] o_fields,
     output logic [         FLAGS-1:0] o_flags,
-    output logic [       COUNT_W-1:0] o_count
+    output logic [       COUNT_W-1:0] o_count,
+    input  logic [         KEY_W-1:0] i_probe_key,
+    output logic                      o_probe_hit   // an entry of this key carries a flag
 );
 
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
@@ -104,6 +106,17 @@ module ero_rx_buf_merge_fifo #(
       end
       if (pop) begin
         head_r <= next_slot(head_r);
+      end
+    end
+  end
+
+  always_comb begin
+    int age;
+    o_probe_hit = 1'b0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      age = (slot >= int'(head_r)) ? slot - int'(head_r) : slot + DEPTH - int'(head_r);
+      if (age < int'(count_r) && key_r[slot] == i_probe_key && flags_r[slot] != '0) begin
+        o_probe_hit = 1'b1;
       end
     end
   end

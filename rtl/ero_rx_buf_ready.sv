@@ -46,6 +46,14 @@ module ero_rx_buf_ready
     input  logic                i_msg_need_reset,
     output logic                o_msg_ready,
 
+    input  logic                i_flush_valid,
+    input  logic [CONN_A_W-1:0] i_flush_conn,
+    output logic                o_flush_ready,
+    output logic                o_flush_valid,
+    output logic [CONN_A_W-1:0] o_flush_conn,
+    output logic [   POS_W-1:0] o_flush_data_len,
+    output logic [   POS_W-1:0] o_flush_ctl_len,
+
     input  logic                      i_stat_valid,
     input  logic      [CONN_ID_W-1:0] i_stat_conn,
     output logic                      o_stat_valid,
@@ -85,6 +93,7 @@ module ero_rx_buf_ready
     logic                rec_end;      // a control readable position that ends a record
     logic                all_arrived;
     logic                need_reset;
+    logic                flush;        // a message that drops both lists of a fenced connection
   } event_t;
 
   localparam word_t INIT_WORD = '{
@@ -142,8 +151,8 @@ module ero_rx_buf_ready
   // EVENT SELECTION
   // A request enters S0 in the cycle it is accepted, so the status sees it at once. A need waits
   // one cycle in its register and always gets the next slot, because o_rd_ready is dropped for
-  // that cycle. Credit messages come next, then control readable events, which hold requests off
-  // for a cycle when they wait, and data readable events take turns with requests.
+  // that cycle. Credit messages come next, then a flush, then control readable events, which hold
+  // requests off for a cycle when they wait, and data readable events take turns with requests.
   logic ready_r;
   logic need_held_r;
   rxb_need_t need_r;
@@ -158,6 +167,7 @@ module ero_rx_buf_ready
   always_comb begin
     s0_event = '0;
     o_msg_ready = 1'b0;
+    o_flush_ready = 1'b0;
     o_ctl_readable_ready = 1'b0;
     o_readable_ready = 1'b0;
     if (request_fire) begin
@@ -179,6 +189,12 @@ module ero_rx_buf_ready
       s0_event.conn = i_msg_conn;
       s0_event.all_arrived = i_msg_all_arrived;
       s0_event.need_reset = i_msg_need_reset;
+    end else if (i_flush_valid && i_init_done) begin
+      o_flush_ready  = 1'b1;
+      s0_event.valid = 1'b1;
+      s0_event.kind  = EV_MESSAGE;
+      s0_event.conn  = i_flush_conn;
+      s0_event.flush = 1'b1;
     end else if (i_ctl_readable_valid && i_init_done) begin
       o_ctl_readable_ready = 1'b1;
       s0_event.valid = 1'b1;
@@ -203,7 +219,7 @@ module ero_rx_buf_ready
       need_held_r <= 1'b0;
     end else begin
       ready_r <= i_init_done && !i_need_valid && !(i_msg_valid && !o_msg_ready) &&
-          !(i_ctl_readable_valid && !o_ctl_readable_ready) &&
+          !(i_flush_valid && !o_flush_ready) && !(i_ctl_readable_valid && !o_ctl_readable_ready) &&
           !(i_readable_valid && !o_readable_ready && ready_r);
       need_held_r <= i_need_valid;
     end
@@ -295,6 +311,30 @@ module ero_rx_buf_ready
   assign o_trim_valid = trim_valid_r;
   assign o_trim_len   = trim_len_r;
 
+  // FLUSH LENGTHS
+  // A flush drops every readable byte not yet requested, and the drain frees the cells that hold
+  // them.
+  logic flush_valid_r;
+  logic [CONN_A_W-1:0] flush_conn_r;
+  logic [POS_W-1:0] flush_data_len_r;
+  logic [POS_W-1:0] flush_ctl_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_valid_r <= 1'b0;
+    end else begin
+      flush_valid_r <= s2_event.valid && s2_event.kind == EV_MESSAGE && s2_event.flush;
+    end
+    flush_conn_r <= s2_event.conn;
+    flush_data_len_r <= current_word.data.readable - current_word.data.requested;
+    flush_ctl_len_r <= current_word.ctl.readable - current_word.ctl.requested;
+  end
+
+  assign o_flush_valid = flush_valid_r;
+  assign o_flush_conn = flush_conn_r;
+  assign o_flush_data_len = flush_data_len_r;
+  assign o_flush_ctl_len = flush_ctl_len_r;
+
   always_comb begin
     current_word = (last_write_valid && last_write_conn == s2_event.conn) ? last_write_word :
         s2_word;
@@ -311,7 +351,13 @@ module ero_rx_buf_ready
         end
       end
       default: begin
-        next_word.all_arrived = s2_event.all_arrived;
+        if (s2_event.flush) begin
+          next_word.data.requested = current_word.data.readable;
+          next_word.ctl.requested = current_word.ctl.readable;
+          next_word.ctl_start = current_word.ctl.readable;
+        end else begin
+          next_word.all_arrived = s2_event.all_arrived;
+        end
         // An enable starts the control list at a record start.
         if (s2_event.need_reset) begin
           next_word.data.need = CREDIT_W'(1);
@@ -356,6 +402,7 @@ module ero_rx_buf_ready
 
   // S3: READY VECTORS
   logic s3_valid;
+  logic s3_flush;
   logic [CONN_A_W-1:0] s3_conn;
   word_t s3_word;
   logic [CONNS-1:0] rdy_data_r;
@@ -367,8 +414,9 @@ module ero_rx_buf_ready
     end else begin
       s3_valid <= s2_event.valid;
     end
-    s3_conn <= s2_event.conn;
-    s3_word <= next_word;
+    s3_flush <= s2_event.kind == EV_MESSAGE && s2_event.flush;
+    s3_conn  <= s2_event.conn;
+    s3_word  <= next_word;
   end
 
   // A control list whose need is one byte (the default after an enable) is ready with a whole
@@ -379,10 +427,10 @@ module ero_rx_buf_ready
   logic s3_ready_data;
   logic s3_ready_ctl;
 
-  assign s3_ready_data = list_ready(s3_word.data, s3_word.all_arrived);
+  assign s3_ready_data = list_ready(s3_word.data, s3_word.all_arrived) && !s3_flush;
   assign s3_ready_ctl = ctl_ready(
       s3_word.ctl.requested, s3_word.ctl.need, s3_word.ctl_offer, s3_word.all_arrived
-  );
+  ) && !s3_flush;
 
   // The control list's readiness follows its offered position alone.
   logic unused_s3_ctl;
@@ -454,6 +502,7 @@ module ero_rx_buf_ready
   logic [POS_W-1:0] stat_start_ctl;
   logic [POS_W-1:0] stat_offer_ctl;
   logic stat_all_arrived;
+  logic stat_flushed;
   logic [POS_W-1:0] stat_ctl_left;
   event_t [1:0] pending_event;
 
@@ -465,6 +514,7 @@ module ero_rx_buf_ready
     stat_start_ctl     = stat_word.ctl_start;
     stat_offer_ctl     = stat_word.ctl_offer;
     stat_all_arrived   = stat_word.all_arrived;
+    stat_flushed       = 1'b0;
     for (int stage = 1; stage >= 0; stage--) begin
       if (pending_event[stage].valid && pending_event[stage].conn == stat_conn_r) begin
         if (pending_event[stage].kind == EV_READABLE) begin
@@ -476,6 +526,8 @@ module ero_rx_buf_ready
           end else begin
             stat_readable_data = pending_event[stage].value;
           end
+        end else if (pending_event[stage].kind == EV_MESSAGE && pending_event[stage].flush) begin
+          stat_flushed = 1'b1;
         end else if (pending_event[stage].kind == EV_MESSAGE) begin
           stat_all_arrived = pending_event[stage].all_arrived;
           if (pending_event[stage].need_reset) begin
@@ -513,9 +565,10 @@ module ero_rx_buf_ready
       stat_out_valid_r <= stat_valid_r;
     end
     stat_conn_r <= i_stat_conn[CONN_A_W-1:0];
-    stat_out_r.data_bytes <= CREDIT_W'(stat_readable_data - stat_word.data.requested -
-                                       pending_data);
-    stat_out_r.ctl_bytes <= stat_ctl_left[POS_W-1] ? '0 : CREDIT_W'(stat_ctl_left);
+    stat_out_r.data_bytes <= stat_flushed ? '0 :
+        CREDIT_W'(stat_readable_data - stat_word.data.requested - pending_data);
+    stat_out_r.ctl_bytes <= (stat_flushed || stat_ctl_left[POS_W-1]) ? '0 :
+        CREDIT_W'(stat_ctl_left);
     stat_out_r.all_arrived <= stat_all_arrived;
   end
 

@@ -69,7 +69,10 @@ module ero_rx_buf_store
     output logic [CONN_A_W-1:0] o_ctl_readable_conn,
     output logic [   POS_W-1:0] o_ctl_readable_frontier,
     output logic                o_ctl_readable_rec_end,
-    input  logic                i_ctl_readable_ready
+    input  logic                i_ctl_readable_ready,
+
+    input  logic [CONN_A_W-1:0] i_probe_conn,
+    output logic                o_probe_busy
 );
 
   localparam int BANKS = 4;
@@ -272,6 +275,9 @@ module ero_rx_buf_store
   logic announce_push;  // push port 0 is announced as it is written
   logic announce_both;  // and port 1 with it, whose position covers both
   logic [1:0] may_leave;  // the two oldest entries are written and announced where needed
+  logic [1:0] tail_takes;  // the newest readable event is of the entry's list and takes its own
+  logic pair_leaves;  // both oldest entries leave and are of one list
+  logic first_data;
 
   always_comb begin
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
@@ -305,15 +311,24 @@ module ero_rx_buf_store
       may_leave[slot] = queue_issued_r[slot] &&
           (queue_list_r[slot] == LIST_DATA || queue_announced_r[slot]);
     end
+    // Without room in the readable queue an entry still leaves when its readable event joins the
+    // queue's newest event, which is of the same list. A data position only moves forward, so
+    // the newer one stands for both, and the write queue keeps moving while the ready logic is
+    // busy.
     retire = '0;
-    retire[0] = readable_room_r && in_queue[0] && may_leave[0];
-    retire[1] = retire[0] && in_queue[1] && may_leave[1];
+    retire[0] = in_queue[0] && may_leave[0] &&
+        (readable_room_r || queue_list_r[0] == LIST_CTL || tail_takes[0]);
+    retire[1] = retire[0] && in_queue[1] && may_leave[1] &&
+        (readable_room_r || queue_list_r[1] == LIST_CTL ||
+         ((queue_list_r[0] == LIST_DATA) ? same_list(QUEUE_INDEX_W'(0), QUEUE_INDEX_W'(1)) :
+        tail_takes[1]));
     shift = 2'(retire[0]) + 2'(retire[1]);
-    // Two leaving data entries of one list make one readable event.
-    end_valid[0] = retire[0] && queue_list_r[0] == LIST_DATA &&
-        !(retire[1] && same_list(QUEUE_INDEX_W'(0), QUEUE_INDEX_W'(1)));
-    end_slot[0] = '0;
-    end_valid[1] = retire[1] && queue_list_r[1] == LIST_DATA;
+    // Two leaving data entries of one list make one readable event, on the port that can join.
+    pair_leaves = retire[1] && same_list(QUEUE_INDEX_W'(0), QUEUE_INDEX_W'(1));
+    first_data = retire[0] && queue_list_r[0] == LIST_DATA;
+    end_valid[0] = first_data || (retire[1] && queue_list_r[1] == LIST_DATA);
+    end_slot[0] = (first_data && !pair_leaves) ? '0 : QUEUE_INDEX_W'(1);
+    end_valid[1] = first_data && retire[1] && queue_list_r[1] == LIST_DATA && !pair_leaves;
     end_slot[1] = QUEUE_INDEX_W'(1);
   end
 
@@ -479,6 +494,14 @@ module ero_rx_buf_store
   assign readable_merge = end_valid[0] && readable_count_r >= READABLE_COUNT_W'(2) &&
       readable_conn_r[readable_tail] == readable_push_conn[0] &&
       readable_list_r[readable_tail] == readable_push_list[0];
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      tail_takes[slot] = readable_count_r >= READABLE_COUNT_W'(2) &&
+          readable_conn_r[readable_tail] == queue_conn_r[slot] &&
+          readable_list_r[readable_tail] == queue_list_r[slot];
+    end
+  end
   assign readable_push = {end_valid[1], end_valid[0] && !readable_merge};
   assign readable_count_nxt = readable_count_r + READABLE_COUNT_W'(readable_push[0]) +
       READABLE_COUNT_W'(readable_push[1]) - READABLE_COUNT_W'(readable_pop);
@@ -577,6 +600,29 @@ module ero_rx_buf_store
   assign o_readable_conn = readable_conn_r[0];
   assign o_readable_list = readable_list_r[0];
   assign o_readable_frontier = readable_frontier_r[0];
+
+  // CONNECTION PROBE
+  // A connection is busy while the write queue or one of the readable queues holds an entry of
+  // it. A flush waits for this, so no write or readable position of its lists can follow it.
+  always_comb begin
+    logic [READABLE_INDEX_W-1:0] age;
+    o_probe_busy = 1'b0;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (in_queue[slot] && queue_conn_r[slot] == i_probe_conn) begin
+        o_probe_busy = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < READABLE_DEPTH; slot++) begin
+      if (READABLE_COUNT_W'(slot) < readable_count_r && readable_conn_r[slot] == i_probe_conn) begin
+        o_probe_busy = 1'b1;
+      end
+      age = READABLE_INDEX_W'(slot) - ctl_head_r;
+      if (READABLE_COUNT_W'(age) < ctl_count_r &&
+          ctl_event_r[slot][CONN_A_W+POS_W:POS_W+1] == i_probe_conn) begin
+        o_probe_busy = 1'b1;
+      end
+    end
+  end
 
   // NEXT POINTERS
   ero_ram_1r1w #(

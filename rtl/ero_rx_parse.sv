@@ -307,7 +307,7 @@ module ero_rx_parse
   assign last_tag = slot_res[piece_slot[last_index]].tag;
 
   always_comb begin
-    faulted_out = faulted_in || any_fault;
+    faulted_out = faulted_in || any_fault || s1_slice.side.fence;
     state_out   = state_in;
     if (faulted_out || s1_slice.side.close || s1_slice.side.fence) begin
       state_out = '0;
@@ -386,6 +386,7 @@ module ero_rx_parse
       .i_state     (state_in),
       .i_records   (records_in),
       .i_flush     (s1_slice.side.close || s1_slice.side.fence),
+      .i_fence     (s1_slice.side.fence),
       .o_plan      (plan),
       .o_free      (free),
       .o_retire    (retire),

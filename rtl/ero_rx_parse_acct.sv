@@ -13,6 +13,7 @@ module ero_rx_parse_acct
     input  rxp_state_t                                 i_state,
     input  logic         [ RXP_COUNT_W-1:0]            i_records,
     input  logic                                       i_flush,
+    input  logic                                       i_fence,
     output rxp_plan_t    [SLICE_PIECES-1:0]            o_plan,
     output logic         [    NBYTES_W-1:0]            o_free,
     output logic         [RXP_RETIRE_W-1:0]            o_retire,
@@ -268,7 +269,8 @@ module ero_rx_parse_acct
       flush_retire;
   assign o_free = NBYTES_W'(free);
   assign o_retire = RXP_RETIRE_W'(retire);
-  assign o_faulted = faulted;
+  // From the fence marker on, the connection is dropped like a faulted one.
+  assign o_faulted = faulted || i_fence;
   assign o_state = state;
 
   // ASSERTIONS

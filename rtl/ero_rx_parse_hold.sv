@@ -218,6 +218,22 @@ module ero_rx_parse_hold
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The sweep clears every entry once, so it takes exactly CONTEXTS cycles after reset.
+  int unsigned sweep_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_cycles <= 0;
+    end else if (!init_done_r) begin
+      sweep_cycles <= sweep_cycles + 1;
+    end
+  end
+
+  a_sweep_covers_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      init_done_r
+  ) |-> sweep_cycles == CONTEXTS);
+
   a_no_lookup_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look_valid |-> init_done_r);
 

@@ -533,6 +533,10 @@ module ero_rx_parse_pack
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A record end is carried only with the bytes it ends.
+  a_carry_end_has_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_end_r |-> carry_len_r != '0);
+
   logic [1:0] pushed_last;
 
   assign pushed_last = chunk_last & {push_count == 2'd2, push_count != '0};

@@ -11,7 +11,7 @@ module tb_ero_rx_buf;
   localparam int TOTAL = RXBUF_BYTES - 2 * CELL_BYTES * CONNS;
   localparam bit FULL = CONNS >= 1024;
   localparam int GRANT_LATENCY = 40;  // cycles from an accepted close to the last legal grant
-  localparam longint WATCHDOG_CYCLES = FULL ? 2_000_000 : 600_000;
+  localparam longint WATCHDOG_CYCLES = FULL ? 400_000 : 200_000;  // runs end near 165,000 and 70,000
   localparam int PHASE_CYCLES = FULL ? 12000 : 8000;
   localparam int BUFFER_LATENCY = 4;  // the buffer's row of the capsule latency budget
   localparam int ENABLE_GRANT_CYCLES = 44;  // configuration write of an enable to its first grant
@@ -43,6 +43,8 @@ module tb_ero_rx_buf;
   rxb_rd_beat_t beat;
   logic need_valid;
   rxb_need_t need;
+  fence_cmd_t fence_cmd;
+  logic fence_ack;
   logic init_done;
 
   initial begin
@@ -78,8 +80,10 @@ module tb_ero_rx_buf;
       .o_rd         (beat),
       .i_need_valid (need_valid),
       .i_need       (need),
-      .i_fence       ('0),
-      .o_fence_ack   (),
+      .i_fence      (fence_cmd),
+      .o_fence_ack  (fence_ack),
+      .o_close_valid(),
+      .o_close_conn (),
       .o_init_done  (init_done)
   );
 
@@ -108,7 +112,11 @@ module tb_ero_rx_buf;
   int source_seg_chunks;
   bit source_fixed;  // 64-byte data chunks in segments of source_seg_chunks
   int source_skip = -1;  // a connection the source leaves alone
+  bit source_block[];  // fenced connections: no record bytes after the marker
+  bit drain_block[];  // fenced connections: place has stopped reading them
   rxb_chunk_t directed[$];  // sent ahead of the random source
+  bit chunk_directed;  // the chunk on the port came from the directed queue
+  longint directed_taken;
 
   // drain settings
   drain_mode_e drain_mode;
@@ -143,6 +151,7 @@ module tb_ero_rx_buf;
   longint overtakes_checked;
   need_item_t needs[$];
   cfg_wr_t cfgs[$];
+  fence_cmd_t fence_cmds[$];
 
   // counters
   longint chunks_in;
@@ -167,6 +176,15 @@ module tb_ero_rx_buf;
   int unsigned manual_conn;
   bit manual_done;
   rxb_stat_t manual_result;
+  longint flushes_sent;
+  longint fence_acks;
+  longint flushes_done;
+  longint flushes_both_lists;  // flushes with bytes in both lists
+  longint flushes_mid_record;  // flushes of a control list read up to inside a record
+  longint flushes_mid_cell;  // flushes of a list read up to inside a cell
+  longint flushes_reenabled;
+  longint flush_store_waits;  // cycles a flush waited for the store with its marker through
+  longint flush_cells;  // cells freed by flushes
   longint throughput_chunks;
   longint throughput_beats;
   longint throughput_window;
@@ -198,7 +216,11 @@ module tb_ero_rx_buf;
     start = int'(rng.range(0, count - 1));
     for (int unsigned step = 0; step < count; step++) begin
       int unsigned conn = source_conns[(start+step)%count];
-      if (model.active(conn) && window_left(conn) > 0 && int'(conn) != source_skip) begin
+      if (model.active(
+              conn
+          ) && window_left(
+              conn
+          ) > 0 && int'(conn) != source_skip && !source_block[conn]) begin
         segment_active = 1;
         segment_conn   = conn;
         segment_left   = source_fixed ? source_seg_chunks : int'(rng.range(1, 24));
@@ -262,17 +284,28 @@ module tb_ero_rx_buf;
       cfg_valid <= 1'b0;
       need_valid <= 1'b0;
       stat_valid <= 1'b0;
+      fence_cmd <= '0;
     end else begin
+      // fence commands, one a cycle
+      fence_cmd <= '0;
+      if (fence_cmds.size() > 0) fence_cmd <= fence_cmds.pop_front();
+
       // chunks
       if (!chunk_valid || chunk_taken) begin
         chunk_valid <= 1'b0;
+        chunk_directed <= 1'b0;
         if (directed.size() > 0) begin
           chunk_valid <= 1'b1;
           chunk <= directed.pop_front();
+          chunk_directed <= 1'b1;
         end else if (source_on && rng.chance(
                 source_valid_pct
             ) && (segment_active || pick_segment())) begin
-          if (model.active(segment_conn) && window_left(segment_conn) > 0) begin
+          if (model.active(
+                  segment_conn
+              ) && window_left(
+                  segment_conn
+              ) > 0 && !source_block[segment_conn]) begin
             chunk_valid <= 1'b1;
             chunk <= make_chunk();
           end else begin
@@ -402,14 +435,20 @@ module tb_ero_rx_buf;
     start = int'(rng.range(0, count - 1));
     for (int unsigned step = 0; step < count; step++) begin
       int unsigned conn = source_conns[(start+step)%count];
-      if (rdy_data[conn] || rdy_ctl[conn]) return conn;
+      if ((rdy_data[conn] || rdy_ctl[conn]) && !drain_block[conn]) return conn;
     end
     if (drain_only_ready) return CONNS;
     for (int unsigned step = 0; step < count; step++) begin
       int unsigned conn = source_conns[(start+step)%count];
-      if (model.unread(conn, LIST_DATA) > 0 || model.unread(conn, LIST_CTL) > 0) return conn;
+      if ((model.unread(
+              conn, LIST_DATA
+          ) > 0 || model.unread(
+              conn, LIST_CTL
+          ) > 0) && !drain_block[conn]) begin
+        return conn;
+      end
     end
-    return source_conns[start];
+    return drain_block[source_conns[start]] ? CONNS : source_conns[start];
   endfunction
 
   function automatic void push_stat(int unsigned conn, bit manual);
@@ -428,7 +467,13 @@ module tb_ero_rx_buf;
       push_stat(manual_conn, 1'b1);
       return;
     end
-    if (drain_mode == DRAIN_OFF) return;
+    // A status that comes back while the drain is off is dropped, because the requests made from
+    // other statuses in the meantime are not counted against it.
+    if (drain_mode == DRAIN_OFF) begin
+      stat_result_valid = 0;
+      stat_busy = 0;
+      return;
+    end
 
     if (stat_result_valid) begin
       stat_result_valid = 0;
@@ -449,7 +494,10 @@ module tb_ero_rx_buf;
                       shown
                       ));
         end
-        if (available > 0 && (drain_mode == DRAIN_STREAM || rng.chance(90))) begin
+        if (available > 0 && !drain_block[stat_result_conn] &&
+            (drain_mode == DRAIN_STREAM || rng.chance(
+                90
+            ))) begin
           plan_requests(stat_result_conn, list_e'(list), available);
         end
       end
@@ -481,7 +529,7 @@ module tb_ero_rx_buf;
       item.conn  = source_conns[slot];
       item.list  = rng.chance(50) ? LIST_CTL : LIST_DATA;
       item.bytes = rng.chance(50) ? 1 : int'(rng.range(1, 700));
-      if (model.enabled[item.conn]) needs.push_back(item);
+      if (model.enabled[item.conn] && !drain_block[item.conn]) needs.push_back(item);
     end
   endtask
 
@@ -496,9 +544,16 @@ module tb_ero_rx_buf;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (chunk_valid && chunk_ready) begin
-        $display("%0d chunk %0d list %0d bytes %0d free %0d retire %0d seg %0d rec %0d close %0d",
-                 cycle, chunk.conn, chunk.list, chunk.nbytes, chunk.credit_free,
-                 chunk.credit_retire, chunk.seg_end, chunk.rec_end, chunk.close);
+        $display(
+            "%0d chunk %0d list %0d bytes %0d free %0d retire %0d seg %0d rec %0d close %0d%s",
+            cycle, chunk.conn, chunk.list, chunk.nbytes, chunk.credit_free, chunk.credit_retire,
+            chunk.seg_end, chunk.rec_end, chunk.close, chunk.fence ? " fence" : "");
+      end
+      if (fence_cmd.valid) begin
+        $display("%0d fence step %0d connection %0d", cycle, fence_cmd.step, fence_cmd.conn);
+      end
+      if (fence_ack) begin
+        $display("%0d fence acknowledge", cycle);
       end
       if (rxcr_valid && rxcr_ready) begin
         $display("%0d grant %0d bytes %0d", cycle, rxcr.conn, rxcr.bytes);
@@ -538,6 +593,7 @@ module tb_ero_rx_buf;
       if (chunk_valid && chunk_ready) begin
         chunk_taken = 1;
         chunks_in++;
+        if (chunk_directed) directed_taken++;
         model.chunk(chunk, cycle);
       end
 
@@ -572,6 +628,12 @@ module tb_ero_rx_buf;
         grants_seen++;
         last_grant_cycle = cycle;
         model.grant(int'(rxcr.conn), longint'(rxcr.bytes), cycle, longint'(GRANT_LATENCY));
+      end
+
+      if (fence_cmd.valid && fence_cmd.step == FS_FLUSH) flushes_sent++;
+      if (fence_ack) begin
+        fence_acks++;
+        if (fence_acks > flushes_sent) model.error("fence acknowledge without a flush");
       end
 
       if (rd_valid && rd_ready) begin
@@ -629,6 +691,10 @@ module tb_ero_rx_buf;
         end
       end
       if (dut.u_write.o_readback_valid) readbacks++;
+      if (int'(dut.fence_state_r) == 1 && dut.marked_r[dut.fence_conn_r] && dut.probe_busy) begin
+        flush_store_waits++;
+      end
+      if (dut.u_drain.flush_event) flush_cells += longint'(dut.u_drain.flush_freed_r);
       if (dut.u_drain.load && dut.u_drain.carried) carried_starts++;
     end
   end
@@ -698,6 +764,10 @@ module tb_ero_rx_buf;
     stat_pending.delete();
     stat_busy = 0;
     stat_result_valid = 0;
+    fence_cmds.delete();
+    fence_acks = flushes_sent;
+    foreach (source_block[conn]) source_block[conn] = 0;
+    foreach (drain_block[conn]) drain_block[conn] = 0;
     manual_request = 0;
     manual_done = 0;
     foreach (offer_seen_cycle[conn]) offer_seen_cycle[conn] = 0;
@@ -915,6 +985,16 @@ module tb_ero_rx_buf;
     model.disable_conn(probe);
     send_cfg(probe, 1'b0, 0, 0);
     wait_grants_quiet(20);
+    // With every list drained, each connection keeps its two tail cells and every other cell is
+    // back in the free queue.
+    if (int'(dut.u_store.o_free_count) != RXBUF_BYTES / CELL_BYTES - 2 * CONNS) begin
+      model.error($sformatf(
+                  "%s: %0d cells free after the audit, expected %0d",
+                  phase,
+                  dut.u_store.o_free_count,
+                  RXBUF_BYTES / CELL_BYTES - 2 * CONNS
+                  ));
+    end
     $display("%s: audit done at cycle %0d, pool %0d of %0d, %0d errors", phase, cycle,
              model.pool(), TOTAL, model.errors);
   endtask
@@ -976,8 +1056,9 @@ module tb_ero_rx_buf;
       longint offered;
       rxb_rd_req_t request;
       // A whole short record and the first 94 bytes of a long one give the read something to
-      // take and a beat end to stop at, where the window allows.
-      if (model.active(conn) && model.window(conn) >= 20 + 94) begin
+      // take and a beat end to stop at, where the window allows. A byte of the window is left,
+      // so the all-arrived flag cannot rise while the reads run.
+      if (model.active(conn) && model.window(conn) > 20 + 94) begin
         rxb_chunk_t value = '0;
         value.conn = CONN_ID_W'(conn);
         value.list = LIST_CTL;
@@ -1354,6 +1435,259 @@ module tb_ero_rx_buf;
     audit("fence and close");
   endtask
 
+  // FENCE FLUSH
+  // One connection of four is fenced while all four stream. Its record bytes stop at a fence
+  // marker and only credit follows, place stops reading it, and the flush then drops both of its
+  // lists. Variants: the close before the flush, the flush sent before the marker reaches the
+  // buffer (it waits for the marker and for the write queue), and a disable and enable after the
+  // close with traffic on the connection again.
+  // Directed chunks leave in order, so the chunk is taken once the count passes the chunks ahead.
+  function automatic longint push_directed(rxb_chunk_t value);
+    longint ahead = longint'(directed.size()) + longint'(chunk_valid && chunk_directed);
+    directed.push_back(value);
+    return directed_taken + ahead + 1;
+  endfunction
+
+  task automatic send_directed(rxb_chunk_t value);
+    longint target = push_directed(value);
+    while (directed_taken < target) @(posedge clk);
+  endtask
+
+  function automatic bit reads_open(int unsigned conn);
+    foreach (requests[index]) if (int'(requests[index].conn) == int'(conn)) return 1;
+    if (rd_valid && int'(rd.conn) == int'(conn)) return 1;
+    foreach (reads_ctl[index]) if (reads_ctl[index].conn == conn) return 1;
+    foreach (reads_data[index]) if (reads_data[index].conn == conn) return 1;
+    return 0;
+  endfunction
+
+  // Place stops picking the connection, and its reads finish.
+  task automatic stop_reads(int unsigned conn);
+    longint start = cycle;
+    drain_block[conn] = 1;
+    while (reads_open(conn) && cycle - start < 20000) @(posedge clk);
+    if (reads_open(conn)) model.error($sformatf("reads of connection %0d never finished", conn));
+  endtask
+
+  // Place reads part of the control bytes on offer, which usually ends inside a record.
+  task automatic partial_ctl_read(int unsigned conn);
+    rxb_stat_t status;
+    rxb_rd_req_t request;
+    longint start = cycle;
+    read_status(conn, status);
+    if (status.ctl_bytes < 2) return;
+    request.conn = CONN_ID_W'(conn);
+    request.list = LIST_CTL;
+    request.len = 13'(rng.range(
+        1,
+        (longint'(status.ctl_bytes) > longint'(BURST_MAX)) ?
+                                      longint'(BURST_MAX) : longint'(status.ctl_bytes) - 1
+    ));
+    queued_len[2*conn+LIST_CTL] += int'(request.len);
+    requests.push_back(request);
+    @(posedge clk);
+    while (reads_open(conn) && cycle - start < 20000) @(posedge clk);
+  endtask
+
+  function automatic rxb_chunk_t discard_chunk(int unsigned conn, bit close);
+    rxb_chunk_t value = '0;
+    longint room = model.window(conn);
+    longint bytes = longint'(rng.range(0, 64));
+    if (bytes > room) bytes = room;
+    value.conn = CONN_ID_W'(conn);
+    value.list = rng.chance(50) ? LIST_CTL : LIST_DATA;
+    value.credit_retire = NBYTES_W'(bytes);
+    value.seg_end = rng.chance(30);
+    value.close = close;
+    return value;
+  endfunction
+
+  task automatic run_fence_flush(string phase, bit close_first, bit flush_early, bit reenable);
+    int unsigned conns[$];
+    int unsigned victim;
+    longint start;
+    longint acks;
+    bit mid_cell;
+    rxb_chunk_t value;
+    rxb_stat_t status;
+    fence_cmd_t command;
+    // The four shares fit the buffer, as ero_ctl requires.
+    int unsigned guar = (TOTAL / 8 < 512) ? TOTAL / 8 / CELL_BYTES * CELL_BYTES : 512;
+
+    for (int index = 0; index < 4; index++) conns.push_back((index * (CONNS / 4) + 2) % CONNS);
+    victim = conns[rng.range(0, 3)];
+    enable_conns(conns, guar, 1024);
+    source_conns = conns;
+    source_on = 1;
+    source_fixed = 0;
+    source_valid_pct = int'(rng.range(50, 100));
+    source_ctl_pct = 40;
+    source_switch_pct = 10;
+    source_max_bytes = 64;
+    source_free_pct = 20;
+    source_retire_pct = 3;
+    drain_mode = DRAIN_RANDOM;
+    beat_ready_pct = int'(rng.range(50, 100));
+    rxcr_ready_pct = int'(rng.range(50, 100));
+    need_pct = 3;
+    max_request = 600;
+    wait_cycles(int'(rng.range(300, 1500)));
+
+    // The connection's reads stall for a while, as with a stalled host, so its lists fill. The
+    // fence then opens: place stops reading, and the marker ends the record bytes. A flush sent
+    // early finds the marker still on its way, behind a chunk that leaves the tail cell open, so
+    // the marker itself rewrites that cell.
+    if (flush_early) begin
+      source_block[victim] = 1;
+      while (chunk_valid && int'(chunk.conn) == int'(victim)) @(posedge clk);
+      start = cycle;
+      while (model.window(victim) < 8 && cycle - start < 4000) @(posedge clk);
+      stop_reads(victim);
+    end else begin
+      stop_reads(victim);
+      wait_cycles(int'(rng.range(20, 400)));
+      source_block[victim] = 1;
+      while (chunk_valid && int'(chunk.conn) == int'(victim)) @(posedge clk);
+    end
+    command = '0;
+    command.valid = 1'b1;
+    command.step = FS_FLUSH;
+    command.conn = CONN_ID_W'(victim);
+    if (rng.chance(70)) partial_ctl_read(victim);
+    value = discard_chunk(victim, 1'b0);
+    value.fence = 1'b1;
+    value.seg_end = 1'b0;
+    acks = fence_acks;
+    if (flush_early) begin
+      longint target;
+      rxb_chunk_t open_chunk = '0;
+      longint room;
+      value.credit_retire = '0;
+      room = model.window(victim);
+      open_chunk.conn = CONN_ID_W'(victim);
+      open_chunk.list = value.list;
+      for (int word = 0; word < BEAT_W / 64; word++) open_chunk.data[64*word+:64] = rng.next64();
+      open_chunk.nbytes = NBYTES_W'((room < 40) ? room : rng.range(1, 40));
+      void'(push_directed(open_chunk));
+      target = push_directed(value);
+      fence_cmds.push_back(command);
+      while (directed_taken < target) @(posedge clk);
+    end else begin
+      send_directed(value);
+    end
+    repeat (rng.range(0, 4)) send_directed(discard_chunk(victim, 1'b0));
+    if (close_first) send_directed(discard_chunk(victim, 1'b1));
+
+    // Flush
+    if (!flush_early) fence_cmds.push_back(command);
+    start = cycle;
+    while (fence_acks == acks && cycle - start < 20000) @(posedge clk);
+    if (fence_acks == acks) begin
+      model.error($sformatf("%s: flush of connection %0d not acknowledged", phase, victim));
+    end
+    flushes_done++;
+    if (model.unread(victim, LIST_DATA) > 0 && model.unread(victim, LIST_CTL) > 0) begin
+      flushes_both_lists++;
+    end
+    if (model.unread(
+            victim, LIST_CTL
+        ) > 0 && !model.ctl_bound(
+            victim, model.requested[2*victim+LIST_CTL]
+        )) begin
+      flushes_mid_record++;
+    end
+    mid_cell = 0;
+    for (int list = 0; list < 2; list++) begin
+      int unsigned index = 2 * victim + list;
+      if (model.unread(
+              victim, list_e'(list)
+          ) > 0 && (model.requested[index] - model.origin[index]) % CELL != 0) begin
+        mid_cell = 1;
+      end
+    end
+    if (mid_cell) flushes_mid_cell++;
+    model.flush(victim);
+
+    // Nothing readable, nothing ready, exactly one acknowledge
+    wait_cycles(8);
+    if (fence_acks != acks + 1) begin
+      model.error($sformatf("%s: %0d acknowledges for one flush", phase, fence_acks - acks));
+    end
+    read_status(victim, status);
+    if (status.data_bytes != 0 || status.ctl_bytes != 0 || rdy_data[victim] || rdy_ctl[victim]) begin
+      model.error($sformatf(
+                  "%s: connection %0d shows %0d/%0d bytes, ready %0d/%0d after its flush",
+                  phase,
+                  victim,
+                  status.data_bytes,
+                  status.ctl_bytes,
+                  rdy_data[victim],
+                  rdy_ctl[victim]
+                  ));
+    end
+
+    // The rest of the window is discarded, then the close
+    if (!close_first) begin
+      while (model.window(
+          victim
+      ) > 0 && rng.chance(
+          70
+      )) begin
+        send_directed(discard_chunk(victim, 1'b0));
+      end
+      send_directed(discard_chunk(victim, 1'b1));
+    end
+    // The others keep streaming, so the grant of the new enable is awaited rather than timed.
+    if (reenable) begin
+      wait_cycles(int'(rng.range(1, 40)));
+      if (model.reserved(victim) != 0) begin
+        model.error($sformatf(
+                    "%s: connection %0d holds %0d bytes after its flush and close",
+                    phase,
+                    victim,
+                    model.reserved(
+                        victim
+                    )
+                    ));
+      end
+      model.disable_conn(victim);
+      send_cfg(victim, 1'b0, 0, 0);
+      wait_cfgs();
+      wait_cycles(40);
+      model.enable(victim, longint'(guar), 1024);
+      need_bytes[2*victim]   = 1;
+      need_bytes[2*victim+1] = 1;
+      send_cfg(victim, 1'b1, guar, 1024);
+      source_block[victim] = 0;
+      drain_block[victim] = 0;
+      start = cycle;
+      while (model.granted[victim] < longint'(guar) && cycle - start < 20000) @(posedge clk);
+      if (model.granted[victim] < longint'(guar)) begin
+        model.error($sformatf(
+                    "%s: connection %0d granted %0d of its share %0d after the enable",
+                    phase,
+                    victim,
+                    model.granted[victim],
+                    guar
+                    ));
+      end
+      flushes_reenabled++;
+    end
+
+    // The others, and the connection enabled again, go on
+    wait_cycles(int'(rng.range(500, 1500)));
+    source_on = 0;
+    while (chunk_valid) @(posedge clk);
+    drain_mode = DRAIN_OFF;
+    wait_idle();
+    wait_cycles(20);
+    source_block[victim] = 0;
+    drain_block[victim]  = 0;
+    check_ready_rule(phase);
+    check_free_reads(phase);
+    audit(phase);
+  endtask
+
   // A guaranteed share that the pool cannot cover at once is owed: A holds most of the buffer as
   // its share, C borrows the rest of the pool by its traffic, and B is then enabled with its share
   // owed. As C frees bytes the share reaches B.
@@ -1617,6 +1951,8 @@ module tb_ero_rx_buf;
     rng = new(64'(seed));
     model = new(CONNS, longint'(TOTAL));
     need_bytes = new[2 * CONNS];
+    source_block = new[CONNS];
+    drain_block = new[CONNS];
     accepted_cycle = new[2 * CONNS];
     accepted_len = new[2 * CONNS];
     queued_len = new[2 * CONNS];
@@ -1667,6 +2003,13 @@ module tb_ero_rx_buf;
     run_owed_share();
     run_tail_conflict();
     run_fence_close();
+    run_fence_flush("fence flush", 1'b0, 1'b0, 1'b0);
+    run_fence_flush("fence flush after the close", 1'b1, 1'b0, 1'b0);
+    run_fence_flush("fence flush before the marker", 1'b0, 1'b1, 1'b0);
+    run_fence_flush("fence flush, enable again", 1'b0, 1'b0, 1'b1);
+    for (int round = 0; round < 4; round++) begin
+      run_fence_flush("fence flush, random", rng.chance(50), rng.chance(50), rng.chance(50));
+    end
 
     conns.delete();
     for (int index = 0; index < 4; index++) conns.push_back((index * (CONNS / 4) + 1) % CONNS);
@@ -1687,6 +2030,12 @@ module tb_ero_rx_buf;
       model.error("no control read without a status was cut to the bytes offered");
     if (readbacks == 0) model.error("no tail cell was ever read back");
     if (overtakes_checked == 0) model.error("no control read was checked to pass data reads");
+    if (flushes_both_lists == 0) model.error("no flush found bytes in both lists");
+    if (flushes_mid_record == 0) model.error("no flush met a control record read in part");
+    if (flushes_mid_cell == 0) model.error("no flush met a list read up to inside a cell");
+    if (flushes_reenabled == 0) model.error("no flushed connection was enabled again");
+    if (flush_store_waits == 0) model.error("no flush waited for a write of its connection");
+    if (flush_cells == 0) model.error("no flush freed a cell");
     if (model.errors != 0) begin
       $display("FAIL %s: %0d errors, %0d chunks, %0d beats, seed %0d", NAME, model.errors,
                chunks_in, beats_out, seed);
@@ -1717,6 +2066,19 @@ module tb_ero_rx_buf;
         )
     );
     summary = $sformatf("%s enable grants within %0d cycles", summary, enable_grant_worst);
+    summary = $sformatf(
+        "%s, %0d flushes (%0d both lists, %0d mid-record, %0d mid-cell, %0d enabled again), %0d %s",
+        summary,
+        flushes_done,
+        flushes_both_lists,
+        flushes_mid_record,
+        flushes_mid_cell,
+        flushes_reenabled,
+        flush_cells,
+        $sformatf(
+            "cells freed by flushes, %0d cycles waiting for the store", flush_store_waits
+        )
+    );
     if (FULL) begin
       summary = $sformatf(
           "%s, throughput %0d chunks and %0d beats in %0d cycles",

@@ -221,6 +221,10 @@ package tb_ero_rx_buf_pkg;
               guar[conn]
               ));
       end
+      if (total_reserved() > total) begin
+        error($sformatf("grant to connection %0d reserves %0d of %0d", conn, total_reserved(), total
+              ));
+      end
       if (reserved(conn) > guar[conn] + cap[conn]) begin
         error($sformatf(
               "connection %0d reserves %0d over G %0d + K %0d",
@@ -318,6 +322,15 @@ package tb_ero_rx_buf_pkg;
       end
       requested[index] += longint'(taken);
       reads.push_back(item);
+    endfunction
+
+    // A flush of a fenced connection drops every byte of both lists. The cells it leaves are freed,
+    // and the bytes of the tail cells stay reserved until the close.
+    function void flush(int unsigned conn);
+      for (int list = 0; list < 2; list++) begin
+        stream[2*conn+list].delete();
+        requested[2*conn+list] = written[2*conn+list];
+      end
     endfunction
 
     function longint unread(int unsigned conn, list_e list);

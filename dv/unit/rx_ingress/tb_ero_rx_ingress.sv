@@ -83,7 +83,8 @@ module tb_ero_rx_ingress #(
   typedef enum int {
     CREDIT_AT_ONCE,
     CREDIT_RANDOM,
-    CREDIT_STARVE
+    CREDIT_STARVE,
+    CREDIT_HOLD  // no credit returns, so slices stop once the credits are spent
   } credit_mode_e;
 
   ero_random rng;
@@ -91,6 +92,7 @@ module tb_ero_rx_ingress #(
   ing_source src[];
   conn_state_e state[];
   bit fenced[];
+  bit mute[];  // the connection sends nothing while traffic runs
   int shut_left[];
 
   // Phase settings
@@ -183,7 +185,7 @@ module tb_ero_rx_ingress #(
 
   // DRIVER
   function automatic bit eligible(int unsigned c);
-    return state[c] == CONN_OPEN || state[c] == CONN_SHUT;
+    return (state[c] == CONN_OPEN || state[c] == CONN_SHUT) && !mute[c];
   endfunction
 
   function automatic int pick_conn();
@@ -334,6 +336,7 @@ module tb_ero_rx_ingress #(
       case (credit_mode)
         CREDIT_AT_ONCE: slice_credit = 1'b1;
         CREDIT_RANDOM:  slice_credit = rng.chance(60);
+        CREDIT_HOLD:    slice_credit = 1'b0;
         default: begin
           if (starve_left > 0) starve_left--;
           else if (rng.chance(2)) starve_left = 32'(rng.range(20, 400));
@@ -400,6 +403,87 @@ module tb_ero_rx_ingress #(
       @(negedge clk);
     end
     cfg_valid = 1'b0;
+  endtask
+
+  // DIRECTED FENCES
+  // The fence of a connection that sends nothing gives exactly one marker, and a fence that meets
+  // beats still queued in ingress discards all of them. For the second, credits are held back
+  // until no slice has left for longer than the slice pipeline, so every byte taken but not yet
+  // in a slice is queued at the fence.
+  int unsigned fences_idle;
+  int unsigned fences_queued;
+  longint bytes_queued_at_fence;
+
+  function automatic void open_fence(int unsigned c);
+    fence_queue.push_back(c);
+    state[c] = CONN_SHUT;
+    fenced[c] = 1'b1;
+    shut_left[c] = 32'(rng.range(0, 3));
+  endfunction
+
+  task automatic run_fence_directed();
+    int unsigned quiet;
+    int unsigned idle;
+    int due;
+    longint start;
+
+    // A connection without traffic
+    idle = 32'(rng.range(0, set_conns - 1));
+    mute[idle] = 1'b1;
+    traffic_on = 1'b1;
+    repeat (300) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    while (seg_active && seg_conn == idle) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    repeat (50) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    if (state[idle] == CONN_OPEN && chk.conn[idle].q.size() == 0) begin
+      due = chk.conn[idle].markers_due;
+      open_fence(idle);
+      start = cycle;
+      while (!(chk.conn[idle].marker_seen && chk.conn[idle].markers_due == due) &&
+             cycle - start < 200) begin
+        @(negedge clk);
+        drive_cycle();
+      end
+      if (chk.conn[idle].markers_due != due || !chk.conn[idle].marker_seen) begin
+        tb_error($sformatf("fence of idle connection %0d gave no marker in 200 cycles", idle));
+      end else begin
+        fences_idle++;
+      end
+    end
+    mute[idle] = 1'b0;
+
+    // Beats queued in ingress with no credit to leave
+    credit_mode = CREDIT_HOLD;
+    quiet = 0;
+    start = cycle;
+    while (quiet < 8 && cycle - start < 2000) begin
+      @(negedge clk);
+      drive_cycle();
+      quiet = slice_valid ? 0 : quiet + 1;
+    end
+    for (int unsigned c = 0; c < set_conns; c++) begin
+      if (state[c] == CONN_OPEN && chk.conn[c].q.size() != 0 && quiet >= 8) begin
+        bytes_queued_at_fence += longint'(chk.conn[c].q.size());
+        chk.conn[c].strict_shut = 1'b1;
+        open_fence(c);
+        fences_queued++;
+        break;
+      end
+    end
+    repeat (20) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    credit_mode = CREDIT_AT_ONCE;
+    run(2000, -1);
   endtask
 
   // PHASES
@@ -526,6 +610,7 @@ module tb_ero_rx_ingress #(
     src = new[CONNS];
     state = new[CONNS];
     fenced = new[CONNS];
+    mute = new[CONNS];
     shut_left = new[CONNS];
     for (int unsigned c = 0; c < CONNS; c++) src[c] = new(rng.split());
     cycle = 0;
@@ -578,6 +663,14 @@ module tb_ero_rx_ingress #(
     disable_permille = 10;
     run(15000, -1);
 
+    // Directed fences: a connection without traffic, and beats queued at the fence
+    $display("phase: directed fences");
+    for (int round = 0; round < 6; round++) begin
+      configure(SMALL_SET, PICK_RANDOM, 64, 1500, 0, 0, CREDIT_AT_ONCE);
+      set_profile(PROFILE_MIX, 0);
+      run_fence_directed();
+    end
+
     // Framing faults of every kind, PLEN of zero and below eight among them
     $display("phase: framing faults");
     configure(SMALL_SET, PICK_RANDOM, 1, 700, 15, 0, CREDIT_RANDOM);
@@ -625,6 +718,8 @@ module tb_ero_rx_ingress #(
     if (chk.multi_slice_beats == 0) tb_error("no beat cut into several slices");
     if (chk.framing_faults == 0) tb_error("no framing fault");
     if (chk.markers == 0) tb_error("no fence marker");
+    if (fences_idle == 0) tb_error("no fence of a connection without traffic");
+    if (fences_queued == 0) tb_error("no fence met beats queued in ingress");
     if (chk.checks_held == 0) tb_error("no held check");
     if (chk.continued_regions == 0) tb_error("no continued region");
     if (data_rate < 1.0) tb_error($sformatf("4 KiB data took %0.4f beats a cycle", data_rate));
@@ -633,11 +728,11 @@ module tb_ero_rx_ingress #(
       tb_error($sformatf("capsule traffic passed %0.3f PDUs a cycle", capsule_pdus));
     if (chk.errors + errors_tb == 0) begin
       $display(
-          "PASS tb_ero_rx_ingress conns=%0d: 4 KiB data %0.4f beats/cycle (%0d stalls), 128 KiB data %0.4f beats/cycle (%0d stalls), capsules %0.3f PDUs/cycle, slices %0d, PDUs %0d, headers %0d, checks %0d+%0d held, framing %0d, markers %0d, cut beats %0d, ends/slice %0d/%0d/%0d/%0d",
+          "PASS tb_ero_rx_ingress conns=%0d: 4 KiB data %0.4f beats/cycle (%0d stalls), 128 KiB data %0.4f beats/cycle (%0d stalls), capsules %0.3f PDUs/cycle, slices %0d, PDUs %0d, headers %0d, checks %0d+%0d held, framing %0d, markers %0d, cut beats %0d, ends/slice %0d/%0d/%0d/%0d, fences %0d idle and %0d on %0d queued bytes",
           CONNS, data_rate, data_stalls, large_rate, large_stalls, capsule_pdus, chk.slices,
           chk.pdus_ended, chk.headers, chk.checks_region, chk.checks_held, chk.framing_faults,
           chk.markers, chk.multi_slice_beats, chk.ends_hist[0], chk.ends_hist[1], chk.ends_hist[2],
-          chk.ends_hist[3]);
+          chk.ends_hist[3], fences_idle, fences_queued, bytes_queued_at_fence);
     end else begin
       $display("FAIL tb_ero_rx_ingress conns=%0d: %0d errors", CONNS, chk.errors + errors_tb);
       $fatal(1, "failed");

@@ -343,19 +343,19 @@ package tb_ero_rx_ingress_pkg;
   // Per connection: bytes taken by ingress but not yet seen in a slice, the decoder of the
   // connection's PDU stream, and the CRC state that the CRC unit would hold.
   class ing_conn_check;
-    byte unsigned        q            [$];
-    longint              q_cycle      [$];
+    byte unsigned        q                                                                      [$];
+    longint              q_cycle                                                                [$];
 
     longint              pdu;
     longint              pos;
-    byte unsigned        head         [$];
+    byte unsigned        head                                                                   [$];
     ing_layout           layout;
     bit           [31:0] header_state;
     bit           [31:0] data_state;
     bit           [31:0] header_crc;
     bit           [31:0] data_crc;
-    byte unsigned        hdgst        [$];
-    byte unsigned        ddgst        [$];
+    byte unsigned        hdgst                                                                  [$];
+    byte unsigned        ddgst                                                                  [$];
 
     bit                  framing;
     bit                  shut;
@@ -363,6 +363,7 @@ package tb_ero_rx_ingress_pkg;
     longint              shut_cycle;
     int                  markers_due;
     bit                  marker_seen;
+    bit                  strict_shut;  // fenced with no slice in flight: every queued byte goes
     bit                  close_seen;
 
     table_kind_e         table_kind;
@@ -386,6 +387,7 @@ package tb_ero_rx_ingress_pkg;
       shut_cycle = 0;
       markers_due = 0;
       marker_seen = 0;
+      strict_shut = 0;
       close_seen = 0;
       table_kind = TABLE_NONE;
     endfunction
@@ -729,6 +731,8 @@ package tb_ero_rx_ingress_pkg;
           if (cc.framing || cc.shut)
             error($sformatf("kept bytes of connection %0d after discard", c));
           if (cc.marker_seen) error("kept bytes after the fence marker");
+          if (cc.strict_shut)
+            error($sformatf("byte of connection %0d queued at its fence was kept", c));
           foreach (count[i]) count[i] = 0;
           first_pos = cc.pos;
           saw_header_done = 0;
