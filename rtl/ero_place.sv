@@ -291,6 +291,24 @@ module ero_place
   logic [INDEX_W-1:0] freeze_index;
   logic [2:0][INDEX_W-1:0] close_index;
 
+  logic mark_valid;
+  logic [CONN_W-1:0] mark_conn;
+  logic [CONNS-1:0] fenced;
+  logic [CONNS-1:0] conn_busy;
+  logic [CONNS-1:0] ext_pending;
+  logic [1:0] stage_valid;
+  logic [1:0][CONN_W-1:0] stage_conn;
+  logic plan_done;
+  logic [2:0] finish_count;
+  logic finish_pop;
+  logic [CONN_W-1:0] writes_conn;
+  logic writes_out;
+  logic [3:0] id_we;
+  logic [3:0][$clog2(BANK_DEPTH)-1:0] id_waddr;
+  ctx_id_t [3:0] id_wdata;
+  logic [3:0] sweep_clear;
+  logic [$clog2(BANK_DEPTH)-1:0] sweep_row;
+
   logic plan_err_valid;
   logic plan_err_ready;
   err_t plan_err;
@@ -326,6 +344,13 @@ module ero_place
       .o_flush_valid      (flush_valid),
       .o_flush_conn       (flush_conn),
       .o_inactive         (inactive),
+      .i_mark_valid       (mark_valid),
+      .i_mark_conn        (mark_conn),
+      .o_fenced           (fenced),
+      .o_busy             (conn_busy),
+      .o_ext_pending      (ext_pending),
+      .o_stage_valid      (stage_valid),
+      .o_stage_conn       (stage_conn),
       .i_rdy_data         (i_rdy_data),
       .i_rdy_ctl          (i_rdy_ctl),
       .o_stat_valid       (o_stat_valid),
@@ -386,6 +411,7 @@ module ero_place
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_glb             (i_glb),
+      .i_fenced          (fenced),
       .i_dpick_valid     (dpick_valid),
       .i_dpick           (dpick),
       .o_dpick_free      (dpick_free),
@@ -501,7 +527,10 @@ module ero_place
       .i_cmpl_ready      (cmpl_ready),
       .o_cmpl            (cmpl),
       .o_event_valid     (event_valid),
-      .o_event_conn      (event_conn)
+      .o_event_conn      (event_conn),
+      .o_plan_done       (plan_done),
+      .o_finish_count    (finish_count),
+      .o_finish_pop      (finish_pop)
   );
 
   // READ ISSUE
@@ -562,6 +591,8 @@ module ero_place
       .o_look_has       (look_has),
       .o_look_done_seq  (look_done_seq),
       .o_look_issue_seq (look_issue_seq),
+      .i_fence_conn     (writes_conn),
+      .o_fence_writes   (writes_out),
       .o_cap_set_valid  (cap_set_valid),
       .o_cap_set_conn   (cap_set_conn),
       .o_cap_clear_valid(cap_clear_valid),
@@ -622,6 +653,11 @@ module ero_place
       .i_run            (o_init_done),
       .i_init_valid     (sweeping_r && sweep_r < SWEEP_W'(BANK_DEPTH)),
       .i_init_index     ($clog2(BANK_DEPTH)'(sweep_r)),
+      .i_sweep_clear    (sweep_clear),
+      .i_sweep_row      (sweep_row),
+      .o_id_we          (id_we),
+      .o_id_waddr       (id_waddr),
+      .o_id_wdata       (id_wdata),
       .i_ctx_valid      (i_ctx_valid),
       .o_ctx_ready      (o_ctx_ready),
       .i_ctx            (i_ctx),
@@ -691,6 +727,7 @@ module ero_place
       .i_out_ready        (unpack_ready),
       .o_out              (unpack_out),
       .o_look_tag         (look_tag),
+      .i_fenced           (fenced),
       .o_exq_valid        (o_exq_valid),
       .i_exq_ready        (i_exq_ready),
       .o_exq_conn         (o_exq_conn),
@@ -727,9 +764,11 @@ module ero_place
       .i_cmpl               (cmpl),
       .i_event_valid        ({ext_clear_valid, bevent_valid, event_valid}),
       .i_event_conn         ({ext_clear_conn, bevent_conn, event_conn}),
-      .i_flush_valid        ({ext_fault_valid, plan_fault_valid, flush_valid}),
-      .i_flush_conn         ({ext_fault_conn, plan_fault_conn, flush_conn}),
+      .i_flush_valid        ({mark_valid, ext_fault_valid, plan_fault_valid, flush_valid}),
+      .i_flush_conn         ({mark_conn, ext_fault_conn, plan_fault_conn, flush_conn}),
       .i_inactive           (inactive),
+      .i_fenced             (fenced),
+      .i_sweep_banks        (sweep_clear),
       .i_pend_valid         (pend_valid),
       .i_pend_index         (pend_index),
       .i_wr_issue_valid     (id_use_valid),
@@ -787,9 +826,35 @@ module ero_place
   end
 
   // FENCE
-  logic unused_fence;
-  assign unused_fence = ^i_fence;
-  assign o_fence_ack  = 1'b0;
+  ero_place_fence #(
+      .CONNS   (CONNS),
+      .CONTEXTS(CONTEXTS)
+  ) u_fence (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fence       (i_fence),
+      .o_fence_ack   (o_fence_ack),
+      .o_mark_valid  (mark_valid),
+      .o_mark_conn   (mark_conn),
+      .i_fenced      (fenced),
+      .i_busy        (conn_busy),
+      .i_ext_pending (ext_pending),
+      .i_stage_valid (stage_valid),
+      .i_stage_conn  (stage_conn),
+      .i_plan_push   (wplan_valid && wplan_ready),
+      .i_plan_done   (plan_done),
+      .i_finish_count(finish_count),
+      .i_finish_pop  (finish_pop),
+      .i_w_valid     (o_axi_wvalid),
+      .i_w_ready     (i_axi_wready),
+      .o_writes_conn (writes_conn),
+      .i_writes_out  (writes_out),
+      .i_id_we       (id_we),
+      .i_id_waddr    (id_waddr),
+      .i_id_wdata    (id_wdata),
+      .o_sweep_clear (sweep_clear),
+      .o_sweep_row   (sweep_row)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

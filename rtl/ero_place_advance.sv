@@ -54,6 +54,12 @@ module ero_place_advance
   assign record_end = i_read && remain_after == '0 && (!i_state.trailer || i_trailer_in);
   assign cmd_done = !i_drop && expect_after == i_cursor.end_off;
 
+  // An H2C completion counts the bytes placed in order from the context's base offset, so data
+  // dropped for a range error is not counted.
+  logic [LEN_W-1:0] placed;
+
+  assign placed = expect_after - (i_cursor.end_off - i_cursor.length);
+
   // A C2HData with SUCCESS completes its command. An H2CData completes the R2T on its last PDU
   // or once the R2T's bytes are all placed.
   always_comb begin
@@ -105,9 +111,9 @@ module ero_place_advance
     o_state.tag_ok = i_checked_now ? !i_tag_error : i_state.tag_ok;
     o_state.drop = i_drop;
     if (i_checked_now) begin
-      o_state.cccid  = i_cursor.cccid;
-      o_state.length = i_cursor.length;
+      o_state.cccid = i_cursor.cccid;
     end
+    o_state.length = placed;
     o_state.remain = remain_after;
     o_state.cmpl   = cmpl;
     o_state.done   = cmd_done;

@@ -39,9 +39,11 @@ module ero_place_cap
     // Events that can release a held completion, and flushes of a connection
     input logic [        2:0]              i_event_valid,
     input logic [        2:0][ CONN_W-1:0] i_event_conn,
-    input logic [        2:0]              i_flush_valid,
-    input logic [        2:0][ CONN_W-1:0] i_flush_conn,
+    input logic [        3:0]              i_flush_valid,
+    input logic [        3:0][ CONN_W-1:0] i_flush_conn,
     input logic [  CONNS-1:0]              i_inactive,
+    input logic [  CONNS-1:0]              i_fenced,
+    input logic [        3:0]              i_sweep_banks,  // banks the fence sweep writes
     input logic [PENDING-1:0]              i_pend_valid,
     input logic [PENDING-1:0][INDEX_W-1:0] i_pend_index,
 
@@ -149,6 +151,10 @@ module ero_place_cap
   logic [SEQ_W-1:0] c0_done_seq_r;
   logic [SEQ_W-1:0] c0_issue_seq_r;
   logic [COUNT_W-1:0] c0_drained;
+  logic c0_fenced;
+  logic c0_cut;
+  logic long_cut;
+  logic in_packet_r;
 
   assign o_in_ready  = !c0_valid_r || c0_take;
 
@@ -201,6 +207,12 @@ module ero_place_cap
     end
   end
 
+  // Records of a fenced connection are dropped here, but for the rest of a fragment that has
+  // started on cap, which keeps its packet whole.
+  assign c0_fenced = i_fenced[c0_r.conn[CONN_W-1:0]];
+  assign c0_cut = c0_valid_r && !c0_r.long_beat && c0_fenced;
+  assign long_cut = c0_valid_r && c0_r.long_beat && c0_fenced && !in_packet_r;
+
   // Closes go to the context table in separate banks: the pair of one beat is in two banks, and
   // the release check waits when its bank is taken.
   logic [1:0] fast_close;
@@ -208,7 +220,8 @@ module ero_place_cap
   always_comb begin
     for (int rec = 0; rec < 2; rec++) begin
       logic [COUNT_W-1:0] gap;
-      c0_cqe[rec] = c0_valid_r && !c0_r.long_beat && c0_r.rec[rec].valid && c0_r.rec[rec].cqe;
+      c0_cqe[rec] = c0_valid_r && !c0_r.long_beat && !c0_cut && c0_r.rec[rec].valid &&
+          c0_r.rec[rec].cqe;
       c0_index_ok[rec] = 32'(c0_r.rec[rec].data[CID_LSB+:CTX_ID_W]) < CONTEXTS;
       c0_cmpl[rec] = c0_cqe[rec] && c0_index_ok[rec] && i_look_id[rec].valid &&
           i_look_id[rec].owner == c0_r.conn &&
@@ -219,9 +232,11 @@ module ero_place_cap
           !fetch_pending(i_pend_valid, i_pend_index, c0_r.rec[rec].data[CID_LSB+:INDEX_W]) &&
           !i_inactive[c0_r.conn[CONN_W-1:0]];
       c0_fast[rec] = c0_cmpl[rec] && c0_ready[rec] && !c0_written[rec] &&
+          !i_sweep_banks[c0_r.rec[rec].data[CID_LSB+:2]] &&
           !(i_busy_index_valid && i_busy_index == c0_r.rec[rec].data[CID_LSB+:INDEX_W]);
       c0_hold[rec] = c0_cmpl[rec] && !c0_fast[rec];
-      c0_plain[rec] = c0_valid_r && !c0_r.long_beat && c0_r.rec[rec].valid && !c0_hold[rec];
+      c0_plain[rec] = c0_valid_r && !c0_r.long_beat && !c0_cut && c0_r.rec[rec].valid &&
+          !c0_hold[rec];
     end
   end
 
@@ -300,7 +315,7 @@ module ero_place_cap
       .i_eval_issue_seq     (i_eval_issue_seq),
       .i_pend_valid         (i_pend_valid),
       .i_pend_index         (i_pend_index),
-      .i_closed_banks       (closed_banks),
+      .i_closed_banks       (closed_banks | i_sweep_banks),
       .i_wr_issue_valid     (wr_issue_valid_r),
       .i_wr_issue_index     (wr_issue_index_r),
       .i_busy_index_valid   (i_busy_index_valid),
@@ -348,17 +363,21 @@ module ero_place_cap
   logic out_ready;
   logic out_push;
   cap_beat_t out_beat;
-  logic in_packet_r;
   logic release_wait_r;
   logic [1:0] plain_count;
   logic c0_wants_port;
   logic merge;
   logic take_release;
   logic release_first;
+  logic release_live;
+  logic release_cut;
 
+  // A released completion of a fenced connection is popped without a beat.
+  assign release_cut = release_valid && i_fenced[release_head.conn[CONN_W-1:0]];
+  assign release_live = release_valid && !release_cut;
   assign plain_count = 2'(c0_plain[0]) + 2'(c0_plain[1]);
-  assign c0_wants_port = c0_valid_r && (c0_r.long_beat || plain_count != '0);
-  assign merge = c0_valid_r && !c0_r.long_beat && plain_count == 2'd1 && release_valid;
+  assign c0_wants_port = c0_valid_r && ((c0_r.long_beat && !long_cut) || plain_count != '0);
+  assign merge = c0_valid_r && !c0_r.long_beat && plain_count == 2'd1 && release_live;
   assign release_first = release_wait_r || !c0_wants_port;
 
   // A released completion never waits for the lookup stage to find hold slots, because the
@@ -370,18 +389,18 @@ module ero_place_cap
       c0_take = c0_valid_r && c0_r.long_beat && out_ready;
     end else if (c0_valid_r && !c0_wants_port) begin
       c0_take = c0_holds_ok;
-      take_release = release_valid && out_ready;
+      take_release = release_live && out_ready;
     end else if (merge && c0_holds_ok) begin
       c0_take = out_ready;
       take_release = out_ready;
-    end else if (release_valid && (release_first || !c0_holds_ok)) begin
+    end else if (release_live && (release_first || !c0_holds_ok)) begin
       take_release = out_ready;
     end else if (c0_wants_port) begin
       c0_take = out_ready && c0_holds_ok;
     end
   end
 
-  assign release_pop = take_release;
+  assign release_pop = take_release || release_cut;
   assign out_push = (c0_take && c0_wants_port) || take_release;
 
   function automatic cap_rec_t short_user(input logic [CONN_ID_W-1:0] conn, input cap_type_e rtype,
@@ -414,7 +433,7 @@ module ero_place_cap
     logic [1:0] half;
     out_beat = '0;
     half = '0;
-    if (c0_take && c0_r.long_beat) begin
+    if (c0_take && c0_r.long_beat && !long_cut) begin
       out_beat.data = c0_r.data;
       out_beat.keep = low_mask(c0_r.nbytes);
       out_beat.last = c0_r.frag_end;
@@ -459,10 +478,10 @@ module ero_place_cap
       in_packet_r <= 1'b0;
       release_wait_r <= 1'b0;
     end else begin
-      if (c0_take && c0_r.long_beat) begin
+      if (c0_take && c0_r.long_beat && !long_cut) begin
         in_packet_r <= !c0_r.frag_end;
       end
-      if (take_release) begin
+      if (take_release || release_cut) begin
         release_wait_r <= 1'b0;
       end else if (release_valid) begin
         release_wait_r <= 1'b1;

@@ -17,6 +17,13 @@ module ero_place_ctx
     input logic                   i_init_valid,
     input logic [BANK_ADDR_W-1:0] i_init_index,
 
+    // Fence sweep: clears of one row, and the owner word writes of every bank for its copy
+    input  logic    [      BANKS-1:0]                  i_sweep_clear,
+    input  logic    [BANK_ADDR_W-1:0]                  i_sweep_row,
+    output logic    [      BANKS-1:0]                  o_id_we,
+    output logic    [      BANKS-1:0][BANK_ADDR_W-1:0] o_id_waddr,
+    output ctx_id_t [      BANKS-1:0]                  o_id_wdata,
+
     // Setup from transmit intake
     input  logic       i_ctx_valid,
     output logic       o_ctx_ready,
@@ -134,7 +141,8 @@ module ero_place_ctx
   assign setup_index_ok = 32'(setup_r.index) < CONTEXTS;
 
   assign any_close = |i_close_valid;
-  assign setup_fire = setup_valid_r && !i_init_valid && !any_close && !i_b_fail_valid &&
+  assign setup_fire = setup_valid_r && !i_init_valid && !any_close && !(|i_sweep_clear) &&
+      !i_b_fail_valid &&
       !i_wr_fail_valid && !i_plan_fail_valid && !i_wr_done_valid && !i_seq_wr_valid &&
       !i_plan_rd_valid && !i_plan_wr_valid;
 
@@ -224,7 +232,8 @@ module ero_place_ctx
     logic look_re;
     logic [BANK_ADDR_W-1:0] look_raddr;
 
-    // A close clears the owner word, and a setup in a cycle without closes writes it.
+    // A close clears the owner word, and a setup in a cycle without closes writes it. The fence
+    // sweep goes first, and the capsule stage closes nothing in its banks meanwhile.
     always_comb begin
       id_we = i_init_valid || (setup_fire && setup_index_ok && id_wr_at.bank == bank);
       id_waddr = i_init_valid ? i_init_index : id_wr_at.row;
@@ -240,7 +249,16 @@ module ero_place_ctx
           id_wdata = '0;
         end
       end
+      if (i_sweep_clear[bank]) begin
+        id_we = 1'b1;
+        id_waddr = i_sweep_row;
+        id_wdata = '0;
+      end
     end
+
+    assign o_id_we[bank] = id_we;
+    assign o_id_waddr[bank] = id_waddr;
+    assign o_id_wdata[bank] = id_wdata;
 
     assign look_re = i_look_re;
     assign look_raddr = (look_at[0].bank == bank) ? look_at[0].row : look_at[1].row;
@@ -459,6 +477,23 @@ module ero_place_ctx
 
   a_no_close_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> !any_close);
+
+  logic [BANKS-1:0] close_banks;
+
+  always_comb begin
+    close_banks = '0;
+    for (int source = 0; source < 3; source++) begin
+      if (i_close_valid[source]) begin
+        close_banks[close_at[source].bank] = 1'b1;
+      end
+    end
+  end
+
+  a_sweep_alone_in_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(i_sweep_clear & close_banks)));
+
+  a_no_sweep_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> !(|i_sweep_clear));
 
   a_closes_in_own_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,8 +25,8 @@ module ero_place_hold
     // Events that can release a held completion, and flushes of a connection
     input logic [      2:0]             i_event_valid,
     input logic [      2:0][CONN_W-1:0] i_event_conn,
-    input logic [      2:0]             i_flush_valid,
-    input logic [      2:0][CONN_W-1:0] i_flush_conn,
+    input logic [      3:0]             i_flush_valid,
+    input logic [      3:0][CONN_W-1:0] i_flush_conn,
     input logic [CONNS-1:0]             i_inactive,
 
     // Completion check
@@ -179,7 +179,10 @@ module ero_place_hold
   logic [$clog2(RELEASE_DEPTH+1)-1:0] release_count;
   logic release_push_ready;
 
-  assign eval_candidates = hold_valid_r & hold_dirty_r & ~hold_busy_r;
+  // A flushed completion is dropped without a release, so it is checked even while the release
+  // FIFO is full. Completions of a fenced connection then go within the fence's first cycles.
+  assign eval_candidates = hold_valid_r & hold_dirty_r & ~hold_busy_r &
+      (release_room ? {HOLD_SLOTS{1'b1}} : hold_flush_r);
 
   always_comb begin
     eval_pick  = '0;
@@ -194,7 +197,7 @@ module ero_place_hold
 
   assign release_room = int'(release_count) + int'(e1_valid_r) < RELEASE_DEPTH;
   assign e0_slot = eval_found ? eval_pick : poll_r;
-  assign e0_valid = release_room && (eval_found || (hold_valid_r[poll_r] && !hold_busy_r[poll_r]));
+  assign e0_valid = eval_found || (release_room && hold_valid_r[poll_r] && !hold_busy_r[poll_r]);
 
   assign o_eval_valid = e0_valid;
   assign o_eval_index = hold_tag_r[e0_slot][INDEX_W-1:0];
@@ -358,7 +361,7 @@ module ero_place_hold
             hold_dirty_r[slot] <= 1'b1;
           end
         end
-        for (int source = 0; source < 3; source++) begin
+        for (int source = 0; source < 4; source++) begin
           if (i_flush_valid[source] && hold_conn_r[slot] == i_flush_conn[source]) begin
             hold_dirty_r[slot] <= 1'b1;
             hold_flush_r[slot] <= 1'b1;

@@ -40,6 +40,10 @@ module ero_place_ids
     output logic [ SEQ_W-1:0] o_look_done_seq,
     output logic [ SEQ_W-1:0] o_look_issue_seq,
 
+    // Writes out of the connection in a fence sweep
+    input  logic [CONN_W-1:0] i_fence_conn,
+    output logic              o_fence_writes,
+
     // Write cap of each connection
     output logic              o_cap_set_valid,
     output logic [CONN_W-1:0] o_cap_set_conn,
@@ -74,6 +78,7 @@ module ero_place_ids
   logic [WRITE_IDS-1:0] lookup_match;
   logic [WRITE_IDS-1:0] eval_match;
   logic [WRITE_IDS-1:0] look_match;
+  logic [WRITE_IDS-1:0] fence_match;
   logic [WRITE_ID_W:0] wr_cap;
   logic b_fire;
   logic b0_valid_r;
@@ -86,11 +91,13 @@ module ero_place_ids
     lookup_match = '0;
     eval_match = '0;
     look_match = '0;
+    fence_match = '0;
     o_id_free = '0;
     for (int id = WRITE_IDS - 1; id >= 0; id--) begin
       lookup_match[id] = id_valid_r[id] && id_conn_r[id] == i_id_conn;
       eval_match[id]   = id_valid_r[id] && id_conn_r[id] == i_eval_conn;
       look_match[id]   = id_valid_r[id] && id_conn_r[id] == i_look_conn;
+      fence_match[id]  = id_valid_r[id] && id_conn_r[id] == i_fence_conn;
       if (!id_valid_r[id]) begin
         o_id_free = WRITE_ID_W'(id);
       end
@@ -121,6 +128,7 @@ module ero_place_ids
   assign o_id_has = |lookup_match;
   assign o_eval_has = |eval_match;
   assign o_look_has = |look_match;
+  assign o_fence_writes = |fence_match;
   assign o_id_total = total_r;
   assign wr_cap = (i_glb.wr_cap == '0 || i_glb.wr_cap > 6'd32) ? 6'd32 : i_glb.wr_cap;
 

@@ -27,6 +27,15 @@ module ero_place_pick
     output logic    [CONN_W-1:0] o_flush_conn,
     output logic    [ CONNS-1:0] o_inactive,     // disabled or faulted
 
+    // Fence marks, and the state that quiesce and sweep wait on
+    input  logic                          i_mark_valid,
+    input  logic [CONN_W-1:0]             i_mark_conn,
+    output logic [ CONNS-1:0]             o_fenced,       // faulted or marked since the last enable
+    output logic [ CONNS-1:0]             o_busy,         // a control read or a data pick in flight
+    output logic [ CONNS-1:0]             o_ext_pending,
+    output logic [       1:0]             o_stage_valid,
+    output logic [       1:0][CONN_W-1:0] o_stage_conn,
+
     // Drain side of the receive buffer
     input  logic      [ CONNS-1:0] i_rdy_data,
     input  logic      [ CONNS-1:0] i_rdy_ctl,
@@ -622,6 +631,9 @@ module ero_place_pick
           faulted_r[i_fault_conn[source]] <= 1'b1;
         end
       end
+      if (i_mark_valid) begin
+        faulted_r[i_mark_conn] <= 1'b1;
+      end
 
       if (wb_fire && !wb_chained) begin
         inflight_ctl_r[i_cstate_wr_conn] <= 1'b0;
@@ -661,6 +673,13 @@ module ero_place_pick
       end
     end
   end
+
+  // FENCE STATUS
+  assign o_fenced = faulted_r;
+  assign o_busy = inflight_ctl_r | busy_data_r;
+  assign o_ext_pending = ext_pending_r;
+  assign o_stage_valid = {p2_valid_r, p1_valid_r};
+  assign o_stage_conn = {p2_conn_r, p1_conn_r};
 
   // UNUSED INPUTS
   logic unused_glb;

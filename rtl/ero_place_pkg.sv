@@ -45,7 +45,7 @@ package ero_place_pkg;
     logic               c2h;
     cmpl_e              cmpl;       // completion made when the record ends
     logic               done;       // the command's data is complete with this record
-    logic [LEN_W-1:0]   length;     // bytes of the command, for the H2C completion
+    logic [LEN_W-1:0]   length;     // bytes placed, for the H2C completion
     logic [COUNT_W-1:0] drained;    // data records drained before this one
     logic [SEQ_W-1:0]   write_seq;  // sequence number of the next write
   } dstate_t;

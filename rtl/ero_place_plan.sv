@@ -13,10 +13,11 @@ module ero_place_plan
     input logic     i_rst_n,
     input glb_cfg_t i_glb,
 
-    // Picks from the pick stage
-    input  logic         i_dpick_valid,
-    input  dpick_t       i_dpick,
-    output logic   [2:0] o_dpick_free,
+    // Picks from the pick stage, and the connections that take no new burst
+    input  logic   [CONNS-1:0] i_fenced,
+    input  logic               i_dpick_valid,
+    input  dpick_t             i_dpick,
+    output logic   [      2:0] o_dpick_free,
 
     // Context table
     output logic                   o_ctx_rd_valid,
@@ -158,6 +159,8 @@ module ero_place_plan
   // STAGE 0: DESCRIPTOR AND TRAILER PICKS, CONTEXT READ FOR DATA PICKS
   dstate_t s0;
   logic [CONN_W-1:0] s0_conn;
+  logic s0_live;
+  logic s0_cut;
   logic s0_desc;
   logic s0_trailer;
   logic s0_data;
@@ -171,9 +174,11 @@ module ero_place_plan
 
   assign s0 = head.state;
   assign s0_conn = head.conn[CONN_W-1:0];
-  assign s0_desc = head_valid && idle && s0.phase == PHASE_DESC;
-  assign s0_trailer = head_valid && idle && s0.phase == PHASE_TRAILER;
-  assign s0_data = head_valid && idle && s0.phase == PHASE_DATA;
+  assign s0_live = !i_fenced[s0_conn];
+  assign s0_cut = head_valid && idle && !s0_live;
+  assign s0_desc = head_valid && idle && s0_live && s0.phase == PHASE_DESC;
+  assign s0_trailer = head_valid && idle && s0_live && s0.phase == PHASE_TRAILER;
+  assign s0_data = head_valid && idle && s0_live && s0.phase == PHASE_DATA;
   assign s0_len = s0_desc ? READ_LEN_W'(REC_DATA_BYTES) : READ_LEN_W'(TRAILER_BYTES);
   assign s0_enough = head.readable >= CREDIT_W'(s0_len);
   assign s0_ports = i_drd_ready && i_wplan_ready && beats_out_r < BEAT_CREDIT_W'(DATA_BEATS) &&
@@ -206,7 +211,7 @@ module ero_place_plan
     s0_plan.write_seq = s0.write_seq;
   end
 
-  assign head_pop = s0_fire || s0_data;
+  assign head_pop = s0_fire || s0_data || s0_cut;
   assign o_ctx_rd_valid = s0_start;
   assign o_ctx_rd_index = s0.tag[INDEX_W-1:0];
 
@@ -451,6 +456,12 @@ module ero_place_plan
   assign d3_len = d3_closed_r ? '0 : d3_len_r;
   assign d3_trailer_in = d3_trailer_in_r && !d3_closed_r;
 
+  // A pick of a fenced connection at stage 3 leaves without a read, write, fetch or state write.
+  logic d3_cut;
+  logic d3_go;
+
+  assign d3_cut = i_fenced[d3_conn_r];
+
   logic d3_tag_error;
   logic [WRITE_ID_W-1:0] d3_id;
   logic fetch_now;
@@ -499,8 +510,9 @@ module ero_place_plan
       beats_used <= (BEAT_CREDIT_W + 1)'(DATA_BEATS))) &&
       (!d3_write || (i_aw_ready && i_id_total < (WRITE_ID_W + 1)'(WRITE_IDS)));
   // A burst frozen by the capsule stage waits for the close of its context.
-  assign d3_commit = d3_valid_r && ports_ok &&
-      !(i_freeze_valid && i_freeze_index == d3_r.tag[INDEX_W-1:0]);
+  assign d3_commit = d3_valid_r && (d3_cut || (ports_ok &&
+      !(i_freeze_valid && i_freeze_index == d3_r.tag[INDEX_W-1:0])));
+  assign d3_go = d3_commit && !d3_cut;
 
   // PORT DRIVERS
   always_comb begin
@@ -533,8 +545,11 @@ module ero_place_plan
         o_busy_clear_valid = 1'b1;
         o_need_valid = 1'b1;
       end
-    end else if (s0_data && head.readable == '0) begin
+    end else if ((s0_data && head.readable == '0) || s0_cut) begin
       o_busy_clear_valid = 1'b1;
+    end else if (d3_commit && d3_cut) begin
+      o_busy_clear_valid = 1'b1;
+      o_busy_clear_conn  = d3_conn_r;
     end else if (d3_commit) begin
       o_dstate_wr_valid = !d3_tag_error;
       o_dstate_wr_conn = d3_conn_r;
@@ -559,33 +574,33 @@ module ero_place_plan
     end
   end
 
-  assign o_cursor_wr_valid = d3_commit && !d3_tag_error;
+  assign o_cursor_wr_valid = d3_go && !d3_tag_error;
   assign o_cursor_wr_index = d3_r.tag[INDEX_W-1:0];
   assign o_cursor_wr = next_cursor;
 
-  assign o_seq_wr_valid = d3_commit && d3_write;
+  assign o_seq_wr_valid = d3_go && d3_write;
   assign o_seq_wr_index = d3_r.tag[INDEX_W-1:0];
   assign o_seq_wr = '{written: 1'b1, seq: d3_r.write_seq};
 
-  assign o_fail_valid = d3_commit && d3_range_error;
+  assign o_fail_valid = d3_go && d3_range_error;
   assign o_fail_index = d3_r.tag[INDEX_W-1:0];
 
-  assign o_id_use_valid = d3_commit && d3_write;
+  assign o_id_use_valid = d3_go && d3_write;
   assign o_id_use_index = d3_id;
   assign o_id_use_conn = d3_conn_r;
   assign o_id_use_seq = d3_r.write_seq;
   assign o_id_use_tag = d3_r.tag;
 
-  assign o_aw_valid = d3_commit && d3_write;
+  assign o_aw_valid = d3_go && d3_write;
   assign o_aw = '{
           addr: d3_cursor_r.addr,
           len: 8'(beats_of(READ_LEN_W'(d3_cursor_r.addr[LANE_W-1:0]) + d3_len) - 1'b1),
           id: d3_id
       };
 
-  assign o_ext_set_valid = d3_commit && fetch_now;
+  assign o_ext_set_valid = d3_go && fetch_now;
   assign o_ext_set_conn = d3_conn_r;
-  assign o_fetch_valid = d3_commit && fetch_now;
+  assign o_fetch_valid = d3_go && fetch_now;
   assign o_fetch = '{
           conn: wide_conn(d3_conn_r),
           tag: d3_r.tag,
@@ -593,10 +608,10 @@ module ero_place_plan
           count: fetch_count
       };
 
-  assign o_fault_valid = d3_commit && d3_tag_error;
+  assign o_fault_valid = d3_go && d3_tag_error;
   assign o_fault_conn = d3_conn_r;
 
-  assign o_err_valid = d3_commit && (d3_tag_error || d3_range_error);
+  assign o_err_valid = d3_go && (d3_tag_error || d3_range_error);
   assign o_err = '{
           conn: wide_conn(d3_conn_r),
           code:
@@ -640,13 +655,16 @@ module ero_place_plan
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_close_at_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d3_commit |-> !d3_close_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d3_go |-> !d3_close_hit);
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dpick_valid |-> queue_count != 3'd4);
 
   a_one_stage_drives :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s0_fire && d3_commit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((s0_fire || s0_cut) && d3_commit));
+
+  a_no_burst_when_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> !i_fenced[d3_conn_r]);
 
   a_pushes_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -36,6 +36,7 @@ module ero_place_unpack
     output logic        [1:0][15:0] o_look_tag,
 
     // Exception queue
+    input  logic [    CONNS-1:0] i_fenced,
     output logic                 o_exq_valid,
     input  logic                 i_exq_ready,
     output logic [CONN_ID_W-1:0] o_exq_conn,
@@ -403,6 +404,10 @@ module ero_place_unpack
   exq_beat_t exq_in;
   exq_beat_t exq_out;
   logic [EXQ_W-1:0] exq_count;
+  logic exq_head_valid;
+  logic exq_pop;
+  logic exq_shown_r;
+  logic exq_cut;
 
   assign exq_in = '{
           conn: wide_conn(conn_r),
@@ -421,13 +426,27 @@ module ero_place_unpack
       .i_valid(go && out_exq),
       .o_ready(exq_push_ready),
       .i_data (exq_in),
-      .o_valid(o_exq_valid),
-      .i_ready(i_exq_ready),
+      .o_valid(exq_head_valid),
+      .i_ready(exq_pop),
       .o_data (exq_out),
       .o_count(exq_count),
       .o_empty(exq_empty),
       .o_full (exq_full)
   );
+
+  // Beats of a fenced connection leave the queue without being offered. A beat already offered
+  // stays until it is taken.
+  assign exq_cut = exq_head_valid && !exq_shown_r && i_fenced[exq_out.conn[CONN_W-1:0]];
+  assign o_exq_valid = exq_head_valid && !exq_cut;
+  assign exq_pop = exq_cut || i_exq_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exq_shown_r <= 1'b0;
+    end else begin
+      exq_shown_r <= o_exq_valid && !i_exq_ready;
+    end
+  end
 
   assign o_exq_conn = exq_out.conn;
   assign o_exq_data = exq_out.data;

@@ -63,7 +63,12 @@ module ero_place_wr
     input  logic                i_cmpl_ready,
     output cmpl_t               o_cmpl,
     output logic                o_event_valid,
-    output logic  [ CONN_W-1:0] o_event_conn
+    output logic  [ CONN_W-1:0] o_event_conn,
+
+    // Progress seen by the fence quiesce: plans whose steps are done, and record ends
+    output logic       o_plan_done,
+    output logic [2:0] o_finish_count,
+    output logic       o_finish_pop
 );
 
   localparam int STEP_W = BEATS_W;
@@ -430,6 +435,11 @@ module ero_place_wr
   end
   assign o_cmpl_valid = finish_ports && want_cmpl;
 
+  // FENCE PROGRESS
+  assign o_plan_done = step_go && last_step;
+  assign o_finish_count = finish_count;
+  assign o_finish_pop = finish_pop;
+
   // UNUSED FIFO STATUS
   logic unused_fifo_status;
   logic unused_inputs;
@@ -438,8 +448,8 @@ module ero_place_wr
                            beat.last, beat.list};
 
   assign unused_fifo_status = ^{beats_count, beats_empty, beats_full, plans_count, plans_empty,
-                                plans_full, aw_count, aw_empty, aw_full, finish_count,
-                                finish_empty, finish_full};
+                                plans_full, aw_count, aw_empty, aw_full, finish_empty,
+                                finish_full};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

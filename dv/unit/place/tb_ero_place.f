@@ -1,4 +1,5 @@
 +incdir+dv/model
++incdir+dv/unit/place
 rtl/ero_pkg.sv
 rtl/ero_place_pkg.sv
 rtl/ero_ram_sp.sv
@@ -17,6 +18,7 @@ rtl/ero_place_ext.sv
 rtl/ero_place_unpack.sv
 rtl/ero_place_hold.sv
 rtl/ero_place_cap.sv
+rtl/ero_place_fence.sv
 rtl/ero_place.sv
 dv/model/ero_model_pkg.sv
 dv/unit/place/tb_ero_place_pkg.sv

@@ -102,6 +102,8 @@ module tb_ero_place;
   glb_cfg_t glb;
   logic err_valid;
   err_t err;
+  fence_cmd_t fence_cmd;
+  logic fence_ack;
   logic init_done;
 
   ero_place #(
@@ -176,8 +178,8 @@ module tb_ero_place;
       .i_glb        (glb),
       .o_err_valid  (err_valid),
       .o_err        (err),
-      .i_fence       ('0),
-      .o_fence_ack   (),
+      .i_fence      (fence_cmd),
+      .o_fence_ack  (fence_ack),
       .o_init_done  (init_done)
   );
 
@@ -194,9 +196,13 @@ module tb_ero_place;
   bit measure_release;  // release latency is taken in the latency phase only
   bit buffer_exact;  // the buffer model answers at the buffer's own pace, without stalls
   tb_ctx stall_ctx;  // write responses of this context wait until stall_until
+  int stall_slot;  // and those of every context of this slot
   longint stall_until;
+  tb_ctx fetch_hold_ctx;  // the extent fetch of this context returns at fetch_hold_until
+  longint fetch_hold_until;
   int ready_percent;  // backpressure on the DUT's outputs
   int write_error_percent;
+  longint w_slow_until;  // W ready is rare until this cycle
   bit random_arrived;
   int b_latency_max;
 
@@ -217,6 +223,7 @@ module tb_ero_place;
   int c_need[SLOTS];
   int d_shown[SLOTS];
   int c_shown[SLOTS];
+  longint fence_at[SLOTS];  // cycle the slot's mark was sent, 0 while it has none
   bit arrived[SLOTS];
   bit arrived_ever[SLOTS];
   int cvis_off[SLOTS][$];
@@ -250,6 +257,18 @@ module tb_ero_place;
 
   // Errors
   tb_err err_exp[$];
+
+  // Fences
+  int fence_acks;
+  longint fence_ack_cycle;
+  int planned_bursts[SLOTS];
+  int issued_bursts[SLOTS];
+  longint fenced_io_cycle;  // last write response or extent fetch return of a fenced slot
+  int sweep_setups;  // setups and closes taken while the sweep runs
+  int sweep_closes;
+  int fences_run;
+  int swept_contexts;
+  int quiesce_wait_max;
 
   // Figures
   int placed_bytes;
@@ -598,7 +617,7 @@ module tb_ero_place;
             if (item.ctx.target) begin
               put16(c.data, item.ctx.tag());
               put16(c.data, item.ctx.cccid);
-              put32(c.data, item.ctx.length);
+              put32(c.data, item.ctx.expect_off - item.ctx.base_off);
             end else begin
               put16(c.data, item.ctx.tag());
             end
@@ -608,7 +627,7 @@ module tb_ero_place;
           tb_err e = new();
           e.conn = slot_conn[slot];
           e.code = int'(ERR_TAG_INVALID);
-          e.alt_code = int'(ERR_TAG_FOREIGN);
+          e.alt_code = (item.tag_case == TAG_SWEPT) ? -1 : int'(ERR_TAG_FOREIGN);
           e.fatal = 1'b1;
           e.tag = item.bad_tag;
           err_exp.push_back(e);
@@ -665,6 +684,7 @@ module tb_ero_place;
       if (item.tag_case == TAG_STALE) gen = (gen + 7) % TB_PLAIN_GEN;
       else gen = TB_PLAIN_GEN;
       item.bad_tag = (gen << 12) | index;
+      if (item.tag_case == TAG_SWEPT) item.bad_tag = item.ctx.tag();
     end
     void'(script[slot].pop_front());
     if (item.kind == ITEM_CQE && item.completion) begin
@@ -955,6 +975,7 @@ module tb_ero_place;
   longint unsigned ar_addr[$];
   bit ar_err[$];
   tb_ctx ar_ctx[$];
+  int ar_cur = -1;  // fetch whose data is on the R channel
 
   function automatic tb_ctx ctx_of(longint unsigned addr);
     foreach (live_ctx[i]) begin
@@ -997,6 +1018,7 @@ module tb_ero_place;
                 ));
         end
         id_conn[w.id] = w.slot;
+        issued_bursts[w.slot]++;
         id_out[w.id]++;
         conn_out[w.slot]++;
         total_out++;
@@ -1054,7 +1076,8 @@ module tb_ero_place;
                 $sformatf("burst %h..%h cut inside a 64-byte line", w.first_byte, w.end_byte));
           if (w.end_byte[5:0] != 0 && !burst_end_ok.exists(w.end_byte)) arrived_cuts++;
           w.ready = cycle + longint'(rng.range(2, b_latency_max));
-          if (w.ctx != null && w.ctx == stall_ctx && w.ready < stall_until) w.ready = stall_until;
+          if (w.ctx != null && (w.ctx == stall_ctx || w.slot == stall_slot) && w.ready < stall_until)
+            w.ready = stall_until;
           w.error = write_error_percent != 0 && rng.chance(write_error_percent);
           if (w.error && w.ctx != null) begin
             tb_err e = new();
@@ -1071,11 +1094,12 @@ module tb_ero_place;
         end
       end
     end
-    wready <= throughput_mode || rng.chance(ready_percent);
+    wready <= throughput_mode || rng.chance((cycle < w_slow_until) ? 25 : ready_percent);
 
     // Write responses: in order within an ID, any order across IDs
     if (bvalid && bready) begin
       tb_write w = b_q[int'(bid)].pop_front();
+      if (w.ctx != null && fence_at[w.slot] != 0) fenced_io_cycle = cycle;
       if (w.ctx != null) begin
         w.ctx.last_b_cycle = cycle;
         id_out[w.id]--;
@@ -1108,7 +1132,9 @@ module tb_ero_place;
       check(arlen == 0 && arsize == 3'd6 && araddr[5:0] == 0, "extent read shape");
       check(int'(arid) < 4, $sformatf("extent read ID %0d", arid));
       fetches++;
-      ar_at.push_back(cycle + longint'(rng.range(3, 40)));
+      ar_at.push_back(
+          (ctx != null && ctx == fetch_hold_ctx) ? fetch_hold_until : cycle + longint'(rng.range(
+          3, 40)));
       ar_id.push_back(int'(arid));
       ar_addr.push_back(araddr);
       ar_ctx.push_back(ctx);
@@ -1126,23 +1152,37 @@ module tb_ero_place;
       end
     end
     arready <= rng.chance(ready_percent);
+    // Fetches return in order, but for a held-back fetch, which later ones pass because each
+    // fetch has its own ID.
     if (rvalid && rready) begin
-      if (ar_ctx[0] != null) ar_ctx[0].fetch_done_cycle = cycle;
-      void'(ar_at.pop_front());
-      void'(ar_id.pop_front());
-      void'(ar_addr.pop_front());
-      void'(ar_err.pop_front());
-      void'(ar_ctx.pop_front());
+      if (ar_ctx[ar_cur] != null) begin
+        ar_ctx[ar_cur].fetch_done_cycle = cycle;
+        if (fence_at[ar_ctx[ar_cur].slot] != 0) fenced_io_cycle = cycle;
+      end
+      ar_at.delete(ar_cur);
+      ar_id.delete(ar_cur);
+      ar_addr.delete(ar_cur);
+      ar_err.delete(ar_cur);
+      ar_ctx.delete(ar_cur);
     end
     if (!(rvalid && !rready)) begin
       rvalid <= 1'b0;
-      if (ar_at.size() != 0 && ar_at[0] <= cycle) begin
+      ar_cur = -1;
+      foreach (ar_at[k]) begin
+        if (ar_cur == -1) begin
+          if (ar_at[k] <= cycle) ar_cur = k;
+          else if (ar_ctx[k] == null || ar_ctx[k] != fetch_hold_ctx) ar_cur = -2;
+        end
+      end
+      if (ar_cur < 0) ar_cur = -1;
+      if (ar_cur >= 0) begin
         rvalid <= 1'b1;
-        rid <= AXI_ID_W'(ar_id[0]);
-        rresp <= ar_err[0] ? 2'b10 : 2'b00;
+        rid <= AXI_ID_W'(ar_id[ar_cur]);
+        rresp <= ar_err[ar_cur] ? 2'b10 : 2'b00;
         rlast <= 1'b1;
         for (int i = 0; i < 64; i++) begin
-          rdata[8*i+:8] <= mem.exists(ar_addr[0] + 64'(i)) ? mem[ar_addr[0]+64'(i)] : 8'hEE;
+          rdata[8*i+:8] <= mem.exists(ar_addr[ar_cur] + 64'(i)) ? mem[ar_addr[ar_cur]+64'(i)] :
+              8'hEE;
         end
       end
     end
@@ -1403,6 +1443,7 @@ module tb_ero_place;
   always @(posedge clk) begin
     if (running && rst_n) begin
       for (int s = 0; s < SLOTS; s++) feed(s);
+      fence_cycle();
       buffer_cycle();
       memory_cycle();
       setup_cycle();
@@ -1453,7 +1494,11 @@ module tb_ero_place;
       desc_end[s].delete();
       desc_need[s].delete();
       need_events[s] = 0;
+      fence_at[s] = 0;
+      planned_bursts[s] = 0;
+      issued_bursts[s] = 0;
     end
+    ar_cur = -1;
     for (int id = 0; id < 64; id++) begin
       b_q[id].delete();
       id_out[id] = 0;
@@ -1866,6 +1911,8 @@ module tb_ero_place;
     throughput_mode = 1'b0;
   endtask
 
+  `include "tb_ero_place_fence.svh"
+
   // MAIN SEQUENCE
   initial begin
     int seed;
@@ -1885,7 +1932,18 @@ module tb_ero_place;
     measure_release = 1'b0;
     buffer_exact = 1'b0;
     stall_ctx = null;
+    stall_slot = -1;
     stall_until = 0;
+    fetch_hold_ctx = null;
+    fetch_hold_until = 0;
+    w_slow_until = 0;
+    fence_cmd = '0;
+    fence_acks = 0;
+    fences_run = 0;
+    swept_contexts = 0;
+    sweep_setups = 0;
+    sweep_closes = 0;
+    quiesce_wait_max = 0;
     cap_stall = 1'b0;
     cap_stall_until = 0;
     desc_needs_checked = 0;
@@ -1916,6 +1974,12 @@ module tb_ero_place;
     ready_percent = 85;
     b_latency_max = 40;
     run_finish_hold();
+
+    // Fences during a 4 KiB burst and during an extent fetch, with write responses held back
+    ready_percent = 85;
+    b_latency_max = 40;
+    run_fence(1'b0);
+    run_fence(1'b1);
 
     // Random traffic with backpressure, errors and faults
     for (int p = 0; p < RANDOM_PHASES; p++) begin
@@ -2009,6 +2073,17 @@ module tb_ero_place;
         $sformatf("%0d data needs (%0d after a descriptor), ", need_pulses, desc_needs_checked)
       };
       figures = {figures, $sformatf("%0d cycles with a descriptor held, ", desc_held_cycles)};
+      figures = {
+        figures,
+        $sformatf(
+            "%0d fences, %0d contexts swept, %0d setups and %0d closes during sweeps, ",
+            fences_run,
+            swept_contexts,
+            sweep_setups,
+            sweep_closes
+        )
+      };
+      figures = {figures, $sformatf("quiesce wait max %0d cycles, ", quiesce_wait_max)};
       figures = {figures, $sformatf("%0d cycles, seed %0d", cycle, seed)};
       $display("PASS tb_ero_place: %s", figures);
     end else begin

@@ -40,7 +40,8 @@ package tb_ero_place_pkg;
     TAG_GOOD,
     TAG_STALE,    // generation of a closed or replaced context
     TAG_FOREIGN,  // live context of another connection
-    TAG_NONE      // index never set up in this phase
+    TAG_NONE,     // index never set up in this phase
+    TAG_SWEPT     // context of the connection that a fence sweep invalidated
   } tag_case_e;
 
   function automatic void put16(ref bytes_t b, input int unsigned v);
