@@ -69,7 +69,7 @@ module ero_tx_build
     output logic                      o_tx_tlast,
     output rx_user_t                  o_tx_tuser,
 
-    // CAP_WR_DONE notices
+    // CAP_WR_DONE and CAP_FLUSHED notices
     output logic    o_ntc_valid,
     input  logic    i_ntc_ready,
     output notice_t o_ntc,
@@ -101,6 +101,80 @@ module ero_tx_build
   localparam int JOB_SUM_W = JOB_W + 1;
   localparam int CELL_SUM_W = 16;
   localparam int READ_SUM_W = 8;
+
+  // FENCE
+  logic [CONNS-1:0] fenced;
+  logic mark;
+  logic [CONN_ID_W-1:0] mark_conn;
+  logic drop_valid;
+  logic [CONN_ID_W-1:0] drop_conn;
+  logic drop_taken;
+  logic drop_done;
+  logic jobs_drop;
+  logic dropping;
+  logic drop_busy;
+  logic drain;
+  logic clear;
+
+  ero_tx_build_fence #(
+      .CONNS(CONNS)
+  ) u_fence (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg_valid (i_cfg_valid),
+      .i_cfg       (i_cfg),
+      .i_fence     (i_fence),
+      .o_fence_ack (o_fence_ack),
+      .o_fenced    (fenced),
+      .o_mark      (mark),
+      .o_mark_conn (mark_conn),
+      .o_drop_valid(drop_valid),
+      .o_drop_conn (drop_conn),
+      .i_drop_taken(drop_taken),
+      .i_drop_done (drop_done),
+      .o_jobs_drop (jobs_drop),
+      .o_dropping  (dropping),
+      .i_drop_busy (drop_busy),
+      .o_drain     (drain),
+      .i_clear     (clear)
+  );
+
+  // RETIRES
+  // The emitter retires first. A request of a dropped queue waits for a cycle without one.
+  logic emit_retire_valid;
+  logic [CONN_ID_W-1:0] emit_retire_conn;
+  logic [TXB_ENTRY_W-1:0] emit_retire_entry;
+  logic emit_flush_valid;
+  notice_t emit_flush;
+  logic drop_retire_valid;
+  logic drop_retire_ready;
+  logic [CONN_ID_W-1:0] drop_retire_conn;
+  logic [TXB_ENTRY_W-1:0] drop_retire_entry;
+  logic [63:0] drop_retire_cookie;
+  wr_op_e drop_retire_op;
+  logic drop_fire;
+  logic flush_room;
+  logic flush_valid;
+  notice_t flush;
+
+  assign drop_retire_ready = i_retire_ready && !emit_retire_valid && flush_room;
+  assign drop_fire = drop_retire_valid && drop_retire_ready;
+  assign o_retire_valid = emit_retire_valid || drop_fire;
+  assign o_retire_conn = emit_retire_valid ? emit_retire_conn : drop_retire_conn;
+  assign o_retire_entry = emit_retire_valid ? emit_retire_entry : drop_retire_entry;
+
+  always_comb begin
+    flush_valid = emit_flush_valid || drop_fire;
+    flush = emit_flush;
+    if (!emit_flush_valid) begin
+      flush = '0;
+      flush.conn = drop_retire_conn;
+      flush.rtype = CAP_FLUSHED;
+      flush.data[63:0] = drop_retire_cookie;
+      flush.data[79:64] = 16'(drop_retire_conn);
+      flush.data[87:80] = drop_retire_op;
+    end
+  end
 
   // PLANNER
   logic slot_valid;
@@ -145,59 +219,70 @@ module ero_tx_build
       .CONN_CELLS(CONN_CELLS),
       .CONN_READS(CONN_READS)
   ) u_plan (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg_valid     (i_cfg_valid),
-      .i_cfg           (i_cfg),
-      .i_job_valid     (i_job_valid),
-      .o_job_ready     (o_job_ready),
-      .i_job_conn      (i_job_conn),
-      .i_job_bytes     (i_job_bytes),
-      .i_ready_valid   (i_ready_valid),
-      .i_ready_conn    (i_ready_conn),
-      .i_ready_entry   (i_ready_entry),
-      .o_ready_room    (o_ready_room),
-      .o_desc_re       (o_desc_re),
-      .o_desc_entry    (o_desc_entry),
-      .i_desc          (i_desc),
-      .o_work_valid    (o_work_valid),
-      .o_work_conn     (o_work_conn),
-      .o_idle_valid    (o_idle_valid),
-      .o_idle_conn     (o_idle_conn),
-      .o_done_valid    (o_done_valid),
-      .o_done_conn     (o_done_conn),
-      .o_done_max      (o_done_max),
-      .o_done_used     (o_done_used),
-      .i_slot_valid    (slot_valid),
-      .i_backlog       (backlog),
-      .i_slot          (slot),
-      .o_alloc         (alloc),
-      .o_alloc_slot    (alloc_slot),
-      .o_alloc_conn    (alloc_conn),
-      .o_sum_conn      (sum_conn),
-      .i_sum_jobs      (sum_jobs),
-      .i_sum_cells     (sum_cells),
-      .i_sum_reads     (sum_reads),
-      .o_read_add      (read_add),
-      .o_read_add_slot (read_add_slot),
-      .o_read_add_cells(read_add_cells),
-      .o_end           (end_valid),
-      .o_end_slot      (end_slot),
-      .o_end_conn      (end_conn),
-      .o_end_prev      (end_prev),
-      .o_end_pieces    (end_pieces),
-      .o_end_block     (end_block),
-      .o_piece_we      (piece_we),
-      .o_piece_addr    (piece_addr),
-      .o_piece         (piece),
-      .o_rd_valid      (rd_valid),
-      .i_rd_ready      (rd_ready),
-      .o_rd_slot       (rd_slot),
-      .o_rd_base       (rd_base),
-      .o_rd_cells      (rd_cells),
-      .o_rd_addr       (rd_addr),
-      .o_rd_conn       (rd_conn),
-      .o_init_done     (plan_init_done)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg_valid         (i_cfg_valid),
+      .i_cfg               (i_cfg),
+      .i_job_valid         (i_job_valid),
+      .o_job_ready         (o_job_ready),
+      .i_job_conn          (i_job_conn),
+      .i_job_bytes         (i_job_bytes),
+      .i_ready_valid       (i_ready_valid),
+      .i_ready_conn        (i_ready_conn),
+      .i_ready_entry       (i_ready_entry),
+      .o_ready_room        (o_ready_room),
+      .o_desc_re           (o_desc_re),
+      .o_desc_entry        (o_desc_entry),
+      .i_desc              (i_desc),
+      .o_work_valid        (o_work_valid),
+      .o_work_conn         (o_work_conn),
+      .o_idle_valid        (o_idle_valid),
+      .o_idle_conn         (o_idle_conn),
+      .o_done_valid        (o_done_valid),
+      .o_done_conn         (o_done_conn),
+      .o_done_max          (o_done_max),
+      .o_done_used         (o_done_used),
+      .i_slot_valid        (slot_valid),
+      .i_backlog           (backlog),
+      .i_slot              (slot),
+      .o_alloc             (alloc),
+      .o_alloc_slot        (alloc_slot),
+      .o_alloc_conn        (alloc_conn),
+      .o_sum_conn          (sum_conn),
+      .i_sum_jobs          (sum_jobs),
+      .i_sum_cells         (sum_cells),
+      .i_sum_reads         (sum_reads),
+      .o_read_add          (read_add),
+      .o_read_add_slot     (read_add_slot),
+      .o_read_add_cells    (read_add_cells),
+      .o_end               (end_valid),
+      .o_end_slot          (end_slot),
+      .o_end_conn          (end_conn),
+      .o_end_prev          (end_prev),
+      .o_end_pieces        (end_pieces),
+      .o_end_block         (end_block),
+      .o_piece_we          (piece_we),
+      .o_piece_addr        (piece_addr),
+      .o_piece             (piece),
+      .o_rd_valid          (rd_valid),
+      .i_rd_ready          (rd_ready),
+      .o_rd_slot           (rd_slot),
+      .o_rd_base           (rd_base),
+      .o_rd_cells          (rd_cells),
+      .o_rd_addr           (rd_addr),
+      .o_rd_conn           (rd_conn),
+      .i_fenced            (fenced),
+      .i_drop_valid        (drop_valid),
+      .i_drop_conn         (drop_conn),
+      .o_drop_taken        (drop_taken),
+      .o_drop_done         (drop_done),
+      .o_drop_retire_valid (drop_retire_valid),
+      .i_drop_retire_ready (drop_retire_ready),
+      .o_drop_retire_conn  (drop_retire_conn),
+      .o_drop_retire_entry (drop_retire_entry),
+      .o_drop_retire_cookie(drop_retire_cookie),
+      .o_drop_retire_op    (drop_retire_op),
+      .o_init_done         (plan_init_done)
   );
 
   // JOB TABLE
@@ -206,6 +291,7 @@ module ero_tx_build
   logic [JOB_W-1:0] landed_slot;
   logic pick_valid;
   logic [JOB_W-1:0] pick_slot;
+  logic pick_drop;
   logic [PIECE_W:0] pick_pieces;
   logic [CONN_ID_W-1:0] pick_conn;
   logic pick_take;
@@ -244,6 +330,7 @@ module ero_tx_build
       .i_end_block     (end_block),
       .o_pick_valid    (pick_valid),
       .o_pick_slot     (pick_slot),
+      .o_pick_drop     (pick_drop),
       .o_pick_pieces   (pick_pieces),
       .o_pick_conn     (pick_conn),
       .o_backlog       (backlog),
@@ -252,7 +339,14 @@ module ero_tx_build
       .i_free_slot     (job_free_slot),
       .o_block_valid   (o_block_valid),
       .o_block_conn    (o_block_conn),
-      .o_block         (o_block)
+      .o_block         (o_block),
+      .i_fenced        (fenced),
+      .i_mark          (mark),
+      .i_mark_conn     (mark_conn),
+      .i_drop          (jobs_drop),
+      .i_dropping      (dropping),
+      .i_drop_conn     (drop_conn),
+      .o_drop_busy     (drop_busy)
   );
 
   // READS AND LANDING BUFFER
@@ -335,6 +429,7 @@ module ero_tx_build
       .i_pick_slot   (pick_slot),
       .i_pick_pieces (pick_pieces),
       .i_pick_conn   (pick_conn),
+      .i_pick_drop   (pick_drop),
       .o_pick_take   (pick_take),
       .o_free        (job_free),
       .o_free_slot   (job_free_slot),
@@ -351,10 +446,13 @@ module ero_tx_build
       .o_pool_entry  (o_pool_entry),
       .o_pool_beat   (o_pool_beat),
       .i_pool_rdata  (i_pool_rdata),
-      .o_retire_valid(o_retire_valid),
+      .o_retire_valid(emit_retire_valid),
       .i_retire_ready(i_retire_ready),
-      .o_retire_conn (o_retire_conn),
-      .o_retire_entry(o_retire_entry),
+      .o_retire_conn (emit_retire_conn),
+      .o_retire_entry(emit_retire_entry),
+      .o_flush_valid (emit_flush_valid),
+      .i_flush_room  (flush_room),
+      .o_flush       (emit_flush),
       .i_room        (room),
       .o_issue       (issue),
       .i_drained     (drained),
@@ -391,17 +489,17 @@ module ero_tx_build
       .o_tx_tkeep    (o_tx_tkeep),
       .o_tx_tlast    (o_tx_tlast),
       .o_tx_tuser    (o_tx_tuser),
+      .i_flush_valid (flush_valid),
+      .o_flush_room  (flush_room),
+      .i_flush       (flush),
       .o_ntc_valid   (o_ntc_valid),
       .i_ntc_ready   (i_ntc_ready),
-      .o_ntc         (o_ntc)
+      .o_ntc         (o_ntc),
+      .i_fence_drain (drain),
+      .o_fence_clear (clear)
   );
 
   assign o_init_done = plan_init_done && read_init_done;
-
-  // FENCE
-  logic unused_fence;
-  assign unused_fence = ^i_fence;
-  assign o_fence_ack  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -412,6 +510,9 @@ module ero_tx_build
 
   a_no_tx_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> !o_tx_tvalid);
+
+  a_one_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit_retire_valid && drop_fire));
 
   a_tx_keep_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

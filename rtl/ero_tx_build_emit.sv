@@ -26,6 +26,7 @@ module ero_tx_build_emit
     input  logic [    JOB_W-1:0] i_pick_slot,
     input  logic [    PIECE_W:0] i_pick_pieces,
     input  logic [CONN_ID_W-1:0] i_pick_conn,
+    input  logic                 i_pick_drop,
     output logic                 o_pick_take,
     output logic                 o_free,
     output logic [    JOB_W-1:0] o_free_slot,
@@ -41,15 +42,18 @@ module ero_tx_build_emit
     output logic [CELL_ID_W-1:0] o_cell_free_id,
 
     // Pool reads and retires through intake
-    output logic                   o_pool_hold,
-    output logic                   o_pool_re,
-    output logic [TXB_ENTRY_W-1:0] o_pool_entry,
-    output logic [            1:0] o_pool_beat,
-    input  logic [     BEAT_W-1:0] i_pool_rdata,
-    output logic                   o_retire_valid,
-    input  logic                   i_retire_ready,
-    output logic [  CONN_ID_W-1:0] o_retire_conn,
-    output logic [TXB_ENTRY_W-1:0] o_retire_entry,
+    output logic                      o_pool_hold,
+    output logic                      o_pool_re,
+    output logic    [TXB_ENTRY_W-1:0] o_pool_entry,
+    output logic    [            1:0] o_pool_beat,
+    input  logic    [     BEAT_W-1:0] i_pool_rdata,
+    output logic                      o_retire_valid,
+    input  logic                      i_retire_ready,
+    output logic    [  CONN_ID_W-1:0] o_retire_conn,
+    output logic    [TXB_ENTRY_W-1:0] o_retire_entry,
+    output logic                      o_flush_valid,   // the retire of a dropped job's request
+    input  logic                      i_flush_room,
+    output notice_t                   o_flush,
 
     // Chunks to the CRC
     input  logic                        i_room,
@@ -73,6 +77,7 @@ module ero_tx_build_emit
     logic [JOB_W-1:0]     slot;
     logic                 job_first;
     logic                 job_last;
+    logic                 drop;
   } piece_rec_t;
 
   // PIECE STORE
@@ -98,11 +103,13 @@ module ero_tx_build_emit
   logic reader_active_r;
   logic [JOB_W-1:0] reader_slot_r;
   logic [CONN_ID_W-1:0] reader_conn_r;
+  logic reader_drop_r;
   logic [PIECE_W:0] reader_count_r;
   logic [PIECE_W:0] reader_index_r;
   logic read_valid_r;
   logic [CONN_ID_W-1:0] read_conn_r;
   logic [JOB_W-1:0] read_slot_r;
+  logic read_drop_r;
   logic read_first_r;
   logic read_last_r;
   logic [$clog2(PIECE_DEPTH+1)-1:0] piece_count;
@@ -129,6 +136,7 @@ module ero_tx_build_emit
     if (o_pick_take) begin
       reader_slot_r  <= i_pick_slot;
       reader_conn_r  <= i_pick_conn;
+      reader_drop_r  <= i_pick_drop;
       reader_count_r <= i_pick_pieces;
       reader_index_r <= '0;
     end else if (piece_re) begin
@@ -137,6 +145,7 @@ module ero_tx_build_emit
     if (piece_re) begin
       read_conn_r  <= reader_conn_r;
       read_slot_r  <= reader_slot_r;
+      read_drop_r  <= reader_drop_r;
       read_first_r <= reader_index_r == '0;
       read_last_r  <= reader_index_r + 1'b1 == reader_count_r;
     end
@@ -150,6 +159,7 @@ module ero_tx_build_emit
     push_rec.slot = read_slot_r;
     push_rec.job_first = read_first_r;
     push_rec.job_last = read_last_r;
+    push_rec.drop = read_drop_r;
   end
 
   ero_fifo #(
@@ -172,6 +182,8 @@ module ero_tx_build_emit
   // CHUNK CUTTING
   // The head piece is cut at 64-byte blocks of its source. A chunk that would end the segment
   // across a beat boundary is cut at the boundary, so every chunk completes at most one beat.
+  // A dropped job is cut the same way, so its cells are freed in order, but no chunk of it
+  // reaches the CRC.
   logic [8:0] hdr_pos_r;  // next header area byte
   logic [CELL_W-1:0] cell_index_r;
   logic [12:0] data_left_r;
@@ -244,7 +256,8 @@ module ero_tx_build_emit
       piece_done = 1'b0;
     end
 
-    needs_pool = is_hdr && (piece.op == WR_CAPSULE_CMD || piece.op == WR_RAW) && block < 2'd2;
+    needs_pool = !rec.drop && is_hdr && (piece.op == WR_CAPSULE_CMD || piece.op == WR_RAW) &&
+        block < 2'd2;
     pool_beat = (piece.op == WR_RAW && block == 2'd1) ? 2'd2 : 2'd1;
 
     region = '0;
@@ -312,12 +325,14 @@ module ero_tx_build_emit
   assign retire_now = piece.req_last && piece_done;
   // A digest whose region closed in an earlier segment is read from the output's store once every
   // chunk ahead has passed it, so the value written by the closing chunk is there.
-  assign issue = piece_valid && i_room && (!needs_pool || pool_safe_r && pool_hold_r) &&
-      (!retire_now || i_retire_ready) && (!chunk_prior || i_drained);
-  assign o_held_re = issue && chunk_prior;
+  assign issue = piece_valid && (rec.drop || i_room) &&
+      (!needs_pool || pool_safe_r && pool_hold_r) &&
+      (!retire_now || i_retire_ready && (!rec.drop || i_flush_room)) &&
+      (!chunk_prior || rec.drop || i_drained);
+  assign o_held_re = issue && chunk_prior && !rec.drop;
   assign o_held_conn = rec.conn;
   assign piece_pop = issue && piece_done;
-  assign o_issue = issue;
+  assign o_issue = issue && !rec.drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,11 +367,22 @@ module ero_tx_build_emit
   assign o_retire_conn = rec.conn;
   assign o_retire_entry = piece.entry;
 
+  always_comb begin
+    o_flush_valid = issue && retire_now && rec.drop;
+    o_flush = '0;
+    o_flush.conn = rec.conn;
+    o_flush.rtype = CAP_FLUSHED;
+    o_flush.data[63:0] = piece.cookie;
+    o_flush.data[79:64] = 16'(rec.conn);
+    o_flush.data[87:80] = piece.op;
+  end
+
   assign o_free = issue && piece_done && rec.job_last;
   assign o_free_slot = rec.slot;
 
   // STAGE 1: CELL LOOKUP, HEADER IMAGE
   logic s1_valid_r;
+  logic s1_drop_r;
   logic s1_data_r;
   logic s1_last_in_cell_r;
   logic [CONN_ID_W-1:0] s1_conn_r;
@@ -373,6 +399,7 @@ module ero_tx_build_emit
       s1_valid_r <= issue;
     end
     if (issue) begin
+      s1_drop_r <= rec.drop;
       s1_data_r <= is_data;
       s1_last_in_cell_r <= 7'(lo) + n == 7'd64 || 13'(n) == data_left;
       s1_conn_r <= rec.conn;
@@ -385,7 +412,7 @@ module ero_tx_build_emit
   end
 
   // A cell is read once for each chunk in it and freed after its last chunk.
-  assign o_land_re = s1_valid_r && s1_data_r;
+  assign o_land_re = s1_valid_r && s1_data_r && !s1_drop_r;
   assign o_land_cell = i_list_cell;
   assign o_cell_free = s1_valid_r && s1_data_r && s1_last_in_cell_r;
   assign o_cell_free_id = i_list_cell;
@@ -434,7 +461,7 @@ module ero_tx_build_emit
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r <= s1_valid_r && !s1_drop_r;
     end
     s2_data_r   <= s1_data_r;
     s2_conn_r   <= s1_conn_r;
@@ -485,6 +512,10 @@ module ero_tx_build_emit
 
   a_retire_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> i_retire_ready);
+
+  a_drop_no_chunk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && rec.drop |-> !o_issue && !o_pool_re && !o_held_re);
 
   a_jobs_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_take |-> i_pick_pieces != '0);

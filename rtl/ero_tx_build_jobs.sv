@@ -51,6 +51,7 @@ module ero_tx_build_jobs
     // Emission
     output logic                 o_pick_valid,
     output logic [    JOB_W-1:0] o_pick_slot,
+    output logic                 o_pick_drop,    // the job leaves without sending
     output logic [    PIECE_W:0] o_pick_pieces,
     output logic [CONN_ID_W-1:0] o_pick_conn,
     output logic                 o_backlog,      // enough jobs wait for the emitter
@@ -61,7 +62,16 @@ module ero_tx_build_jobs
     // Block events to the scheduler
     output logic                 o_block_valid,
     output logic [CONN_ID_W-1:0] o_block_conn,
-    output logic                 o_block
+    output logic                 o_block,
+
+    // Fence
+    input  logic [    CONNS-1:0] i_fenced,
+    input  logic                 i_mark,
+    input  logic [CONN_ID_W-1:0] i_mark_conn,
+    input  logic                 i_drop,       // jobs of the connection are to be dropped
+    input  logic                 i_dropping,
+    input  logic [CONN_ID_W-1:0] i_drop_conn,
+    output logic                 o_drop_busy   // a job of the dropped connection is in the table
 );
 
   localparam int UNBLOCK_DEPTH = 4;
@@ -72,7 +82,9 @@ module ero_tx_build_jobs
   logic [JOBS-1:0] planned_r;
   logic [JOBS-1:0] head_r;  // oldest job of its connection
   logic [JOBS-1:0] picked_r;
-  logic [JOBS-1:0] poisoned_r;  // a read of the job failed, so its data must never leave
+  logic [JOBS-1:0] poisoned_r;  // a read failed, so the job waits for its fence to drop it
+  logic [JOBS-1:0] fenced_r;  // its connection is fenced, so it must not start
+  logic [JOBS-1:0] drop_r;  // it leaves without sending once its reads have returned
   logic [JOBS-1:0] next_valid_r;
   logic [JOB_W-1:0] next_r[JOBS];
   logic [CONN_ID_W-1:0] conn_r[JOBS];
@@ -110,8 +122,21 @@ module ero_tx_build_jobs
       picked_r <= '0;
       poisoned_r <= '0;
       next_valid_r <= '0;
+      fenced_r <= '0;
+      drop_r <= '0;
     end else begin
+      for (int slot = 0; slot < JOBS; slot++) begin
+        if (i_mark && conn_r[slot] == i_mark_conn) begin
+          fenced_r[slot] <= 1'b1;
+        end
+        if (i_drop && conn_r[slot] == i_drop_conn) begin
+          drop_r[slot] <= 1'b1;
+        end
+      end
       if (i_alloc) begin
+        fenced_r[i_alloc_slot] <= i_fenced[i_alloc_conn[CONN_W-1:0]] ||
+            i_mark && i_mark_conn == i_alloc_conn;
+        drop_r[i_alloc_slot] <= (i_drop || i_dropping) && i_drop_conn == i_alloc_conn;
         valid_r[i_alloc_slot] <= 1'b1;
         planned_r[i_alloc_slot] <= 1'b0;
         head_r[i_alloc_slot] <= 1'b0;
@@ -217,9 +242,11 @@ module ero_tx_build_jobs
   // EMISSION PICK
   // The oldest ready job leaves first, so jobs leave in the scheduler's order unless a read holds
   // one back. An age matrix records which of two jobs was allocated first. The pick is registered,
-  // and a job taken in this cycle is left out of the next pick.
+  // and a job taken in this cycle is left out of the next pick. Jobs being dropped go first,
+  // because they send nothing and their connection's fence waits for them.
   logic [JOBS-1:0] older_r[JOBS];  // older_r[i][j]: job i was allocated before job j
   logic [JOBS-1:0] ready;
+  logic [JOBS-1:0] candidate;
   logic [JOBS-1:0] oldest;
   logic pick_valid;
   logic [JOB_W-1:0] pick_slot;
@@ -238,16 +265,17 @@ module ero_tx_build_jobs
   always_comb begin
     for (int slot = 0; slot < JOBS; slot++) begin
       ready[slot] = valid_r[slot] && planned_r[slot] && head_r[slot] && !picked_r[slot] &&
-          !poisoned_r[slot] && pending_r[slot] == '0 &&
+          (drop_r[slot] || !poisoned_r[slot] && !fenced_r[slot]) && pending_r[slot] == '0 &&
           !(i_pick_take && o_pick_slot == JOB_W'(slot));
     end
+    candidate = ((ready & drop_r) != '0) ? ready & drop_r : ready;
     for (int slot = 0; slot < JOBS; slot++) begin
       logic younger;
       younger = 1'b0;
       for (int other = 0; other < JOBS; other++) begin
-        younger |= ready[other] && older_r[other][slot];
+        younger |= candidate[other] && older_r[other][slot];
       end
-      oldest[slot] = ready[slot] && !younger;
+      oldest[slot] = candidate[slot] && !younger;
     end
     pick_valid = ready != '0;
     pick_slot  = '0;
@@ -270,10 +298,29 @@ module ero_tx_build_jobs
     end
   end
 
-  assign o_pick_valid  = pick_valid_r;
+  // A mark that arrives after the pick was registered still holds the job back.
+  assign o_pick_valid  = pick_valid_r && (drop_r[pick_slot_r] || !fenced_r[pick_slot_r]);
   assign o_pick_slot   = pick_slot_r;
+  assign o_pick_drop   = drop_r[pick_slot_r];
   assign o_pick_pieces = pieces_r[pick_slot_r];
   assign o_pick_conn   = conn_r[pick_slot_r];
+
+  // DROPPED CONNECTION
+  logic [JOBS-1:0] drop_match_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < JOBS; slot++) begin
+      drop_match_r[slot] <= conn_r[slot] == i_drop_conn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_drop_busy <= 1'b1;
+    end else begin
+      o_drop_busy <= (valid_r & drop_match_r) != '0;
+    end
+  end
 
   // BLOCKS
   // A connection is blocked when a job meets a cap, and unblocked when one of its jobs leaves.
@@ -350,7 +397,11 @@ module ero_tx_build_jobs
 
   a_poisoned_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pick_take |-> !poisoned_r[o_pick_slot]);
+      i_pick_take && !o_pick_drop |-> !poisoned_r[o_pick_slot]);
+
+  a_fenced_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_take && !o_pick_drop |-> !fenced_r[o_pick_slot]);
 
   a_one_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> $onehot(oldest));

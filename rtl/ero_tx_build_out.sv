@@ -28,14 +28,24 @@ module ero_tx_build_out
     output logic                      o_tx_tlast,
     output rx_user_t                  o_tx_tuser,
 
+    // CAP_FLUSHED of dropped requests
+    input  logic    i_flush_valid,
+    output logic    o_flush_room,
+    input  notice_t i_flush,
+
     // Notices
     output logic    o_ntc_valid,
     input  logic    i_ntc_ready,
-    output notice_t o_ntc
+    output notice_t o_ntc,
+
+    // Fence: everything cut before the request has left tx and the notice port
+    input  logic i_fence_drain,
+    output logic o_fence_clear
 );
 
   localparam int OUT_DEPTH = 32;
   localparam int NOTICE_DEPTH = 16;
+  localparam int FLUSH_DEPTH = 4;
   localparam int INFLIGHT_W = 6;
   localparam int SEQ_W = 16;
   localparam int SIDE_W = $bits(tx_chunk_t);
@@ -60,11 +70,15 @@ module ero_tx_build_out
   logic [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
   logic packed_valid;
 
+  logic [SEQ_W-1:0] packed_r;  // chunks packed since reset
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
+      packed_r   <= '0;
     end else begin
       inflight_r <= inflight_r + INFLIGHT_W'(i_issue) - INFLIGHT_W'(packed_valid);
+      packed_r   <= packed_r + SEQ_W'(packed_valid);
     end
   end
 
@@ -276,6 +290,8 @@ module ero_tx_build_out
   pending_t pending_head;
   logic pending_valid;
   logic [SEQ_W-1:0] sent_ahead;
+  logic done_valid;  // a CAP_WR_DONE whose beat tx has taken
+  logic done_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +321,7 @@ module ero_tx_build_out
       .o_ready(),
       .i_data (pending_in),
       .o_valid(pending_valid),
-      .i_ready(o_ntc_valid && i_ntc_ready),
+      .i_ready(done_pop),
       .o_data (pending_head),
       .o_count(notice_count),
       .o_empty(),
@@ -313,8 +329,122 @@ module ero_tx_build_out
   );
 
   assign sent_ahead = sent_r - pending_head.seq;
-  assign o_ntc_valid = pending_valid && sent_ahead != '0 && !sent_ahead[SEQ_W-1];
-  assign o_ntc = pending_head.notice;
+  assign done_valid = pending_valid && sent_ahead != '0 && !sent_ahead[SEQ_W-1];
+
+  // CAP_FLUSHED notices need no tx beat. They take turns with the released CAP_WR_DONE notices,
+  // and a notice offered stays offered until it is taken.
+  logic flush_valid;
+  logic flush_count_room;
+  notice_t flush_head;
+  logic flush_turn_r;
+  logic offer_held_r;
+  logic offer_flush_r;
+  logic take_flush;
+
+  ero_fifo #(
+      .WIDTH($bits(notice_t)),
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_flush_valid),
+      .o_ready(flush_count_room),
+      .i_data (i_flush),
+      .o_valid(flush_valid),
+      .i_ready(take_flush && i_ntc_ready),
+      .o_data (flush_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_flush_room = flush_count_room;
+  assign take_flush = offer_held_r ? offer_flush_r : flush_valid && (flush_turn_r || !done_valid);
+  assign done_pop = done_valid && !take_flush && i_ntc_ready;
+  assign o_ntc_valid = done_valid || flush_valid;
+  assign o_ntc = take_flush ? flush_head : pending_head.notice;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_turn_r  <= 1'b0;
+      offer_held_r  <= 1'b0;
+      offer_flush_r <= 1'b0;
+    end else begin
+      if (o_ntc_valid && i_ntc_ready) begin
+        flush_turn_r <= !take_flush;
+      end
+      offer_held_r  <= o_ntc_valid && !i_ntc_ready;
+      offer_flush_r <= take_flush;
+    end
+  end
+
+  // FENCE DRAIN
+  // The chunks issued before the request are counted out of the packer, then the beats packed by
+  // then must be taken by tx and the notices queued by then must leave.
+  typedef enum logic [1:0] {
+    DRAIN_IDLE,
+    DRAIN_PACK,
+    DRAIN_SEND
+  } drain_e;
+
+  drain_e drain_r;
+  logic [SEQ_W-1:0] drain_chunks_r;
+  logic [SEQ_W-1:0] drain_beats_r;
+  logic [SEQ_W-1:0] drain_notices_r;
+  logic [SEQ_W-1:0] notices_in_r;
+  logic [SEQ_W-1:0] notices_out_r;
+  logic [SEQ_W-1:0] chunks_left;
+  logic [SEQ_W-1:0] beats_left;
+  logic [SEQ_W-1:0] notices_left;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notices_in_r  <= '0;
+      notices_out_r <= '0;
+    end else begin
+      notices_in_r  <= notices_in_r + SEQ_W'(x_valid_r && x_chunk_r.notify);
+      notices_out_r <= notices_out_r + SEQ_W'(done_pop);
+    end
+  end
+
+  assign chunks_left  = drain_chunks_r - packed_r;
+  assign beats_left   = drain_beats_r - sent_r;
+  assign notices_left = drain_notices_r - notices_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= DRAIN_IDLE;
+      o_fence_clear <= 1'b0;
+    end else begin
+      o_fence_clear <= 1'b0;
+      case (drain_r)
+        DRAIN_IDLE: begin
+          if (i_fence_drain) begin
+            drain_r <= DRAIN_PACK;
+          end
+        end
+        DRAIN_PACK: begin
+          if (chunks_left == '0 || chunks_left[SEQ_W-1]) begin
+            drain_r <= DRAIN_SEND;
+          end
+        end
+        default: begin
+          if ((beats_left == '0 || beats_left[SEQ_W-1]) &&
+              (notices_left == '0 || notices_left[SEQ_W-1]) && !flush_valid) begin
+            drain_r <= DRAIN_IDLE;
+            o_fence_clear <= 1'b1;
+          end
+        end
+      endcase
+    end
+    if (drain_r == DRAIN_IDLE) begin
+      drain_chunks_r <= packed_r + SEQ_W'(inflight_r) + SEQ_W'(i_issue);
+    end
+    if (drain_r == DRAIN_PACK) begin
+      drain_beats_r   <= out_seq_r;
+      drain_notices_r <= notices_in_r;
+    end
+  end
 
   logic unused_out;
   assign unused_out = ^{i_held_conn, x_chunk_r.closes, x_chunk_r.dg_valid, x_chunk_r.dg_start, x_chunk_r.dg_prior,
@@ -336,6 +466,15 @@ module ero_tx_build_out
   a_segment_end_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x_valid_r && x_chunk_r.seg_end |-> lane_end <= 7'd64);
+
+  a_flush_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> flush_count_room);
+
+  a_ntc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ntc_valid && !i_ntc_ready |=> o_ntc_valid && $stable(
+      o_ntc
+  ));
 
   a_tx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -90,6 +90,19 @@ module ero_tx_build_plan
     output logic [      ADDR_W-1:0] o_rd_addr,
     output logic [   CONN_ID_W-1:0] o_rd_conn,
 
+    // Fence
+    input  logic   [      CONNS-1:0] i_fenced,
+    input  logic                     i_drop_valid,          // drop the connection's ready queue
+    input  logic   [  CONN_ID_W-1:0] i_drop_conn,
+    output logic                     o_drop_taken,
+    output logic                     o_drop_done,
+    output logic                     o_drop_retire_valid,
+    input  logic                     i_drop_retire_ready,
+    output logic   [  CONN_ID_W-1:0] o_drop_retire_conn,
+    output logic   [TXB_ENTRY_W-1:0] o_drop_retire_entry,
+    output logic   [           63:0] o_drop_retire_cookie,
+    output wr_op_e                   o_drop_retire_op,
+
     output logic o_init_done
 );
 
@@ -109,13 +122,11 @@ module ero_tx_build_plan
     tx_layout_t             layout;     // of the current PDU
   } build_state_t;
 
-
   typedef struct packed {
+    logic                   drop;   // a queue drop of the fence, not a ready request
     logic [CONN_ID_W-1:0]   conn;
     logic [TXB_ENTRY_W-1:0] entry;
   } ready_event_t;
-
-
 
   // INIT SWEEP
   logic init_r;
@@ -134,10 +145,22 @@ module ero_tx_build_plan
   assign o_init_done = !init_r;
 
   // READY EVENTS
+  // A queue drop joins the ready events, so every event of its connection that intake sent before
+  // the drop step is queued before the drop flushes the queue. It waits for a cycle without an
+  // event and leaves intake its room.
   ready_event_t event_head;
+  ready_event_t event_in;
   logic event_valid;
   logic event_pop;
   logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+  logic drop_push;
+
+  assign drop_push = i_drop_valid && !i_ready_valid && !init_r &&
+      int'(event_count) < EVENT_DEPTH - 4;
+  assign o_drop_taken = drop_push;
+  assign event_in = i_ready_valid ?
+      '{drop: 1'b0, conn: i_ready_conn, entry: i_ready_entry} :
+      '{drop: 1'b1, conn: i_drop_conn, entry: '0};
 
   ero_fifo #(
       .WIDTH($bits(ready_event_t)),
@@ -145,9 +168,9 @@ module ero_tx_build_plan
   ) u_events (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_ready_valid),
+      .i_valid(i_ready_valid || drop_push),
       .o_ready(),
-      .i_data ({i_ready_conn, i_ready_entry}),
+      .i_data (event_in),
       .o_valid(event_valid),
       .i_ready(event_pop),
       .o_data (event_head),
@@ -156,13 +179,15 @@ module ero_tx_build_plan
       .o_full ()
   );
 
-  assign o_ready_room = int'(event_count) <= EVENT_DEPTH - 3;
+  // Intake holds its events while a drop waits, so a stream of events cannot starve the drop.
+  assign o_ready_room = int'(event_count) <= EVENT_DEPTH - 3 && !i_drop_valid;
 
   // FETCH STAGE
   // The fetch register holds the next job or event with its connection's state. A write-back of
   // the same connection while it waits is copied into it, so it never holds a stale state.
   logic f_valid_r;
   logic f_event_r;
+  logic f_drop_r;
   logic [CONN_ID_W-1:0] f_conn_r;
   logic [15:0] f_bytes_r;
   logic [TXB_ENTRY_W-1:0] f_entry_r;
@@ -223,6 +248,7 @@ module ero_tx_build_plan
     wb_state_r <= sw_state;
     if (f_take) begin
       f_event_r <= f_take_event;
+      f_drop_r  <= f_take_event && event_head.drop;
       f_conn_r  <= f_in_conn;
       f_bytes_r <= i_job_bytes;
       f_entry_r <= event_head.entry;
@@ -285,6 +311,8 @@ module ero_tx_build_plan
   build_state_t event_state;
   logic p_valid_r;
   logic p_event_r;
+  logic p_drop_r;  // a queue drop: every ready request is retired as flushed
+  logic p_fenced_r;  // the job's connection is fenced, so it plans nothing more
   logic p_check_r;  // first cycle of a job: sums and the request are being read
   logic p_first_r;  // second cycle: caps are checked
   logic [CONN_ID_W-1:0] p_conn_r;
@@ -302,6 +330,8 @@ module ero_tx_build_plan
   logic run;
   logic step;
   logic queue_pop;
+  logic drop_pop;
+  logic drop_end;
   logic queue_flush;
   tx_request_t head_request;
   logic head_ready;
@@ -318,7 +348,7 @@ module ero_tx_build_plan
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (queue_flush),
-      .i_start     (load && !f_event_r),
+      .i_start     (load && (!f_event_r || f_drop_r)),
       .i_head      (load_state.head),
       .i_count     (load_state.count),
       .i_mode      (p_mode_r),
@@ -334,7 +364,7 @@ module ero_tx_build_plan
       .i_link_wdata(link_wdata)
   );
 
-  // Events write the link of the old tail. Only a job reads links, never during an event.
+  // Events write the link of the old tail. Only a job or a drop reads links, never an event.
   assign link_we = p_valid_r && p_event_r && p_state_r.count != '0 ||
       f_event_done && f_state_now.count != '0;
   assign link_waddr = f_event_done ? f_state_now.tail : p_state_r.tail;
@@ -343,12 +373,10 @@ module ero_tx_build_plan
   // PDU LAYOUT
   // A request's first PDU takes the layout computed when the request was queued. A later PDU of
   // an H2CData request takes one cycle to lay out from the bytes already sent.
-  tx_desc_t desc;
   logic cont_ok_r;
   tx_layout_t cont_r;
   logic need_cont;
 
-  assign desc = head_request.desc;
   assign need_cont = !p_state_r.active && p_state_r.data_done != '0;
 
   always_ff @(posedge i_clk) begin
@@ -358,29 +386,28 @@ module ero_tx_build_plan
       cont_ok_r <= run && need_cont && head_ready && !step;
     end
     cont_r <= tx_layout_of(
-        desc.op, desc.flags, desc.raw_len, desc.data_len, p_mode_r, p_state_r.data_done
+        head_request.desc.op,
+        head_request.desc.flags,
+        head_request.desc.raw_len,
+        head_request.desc.data_len,
+        p_mode_r,
+        p_state_r.data_done
     );
   end
 
   // PIECE
   tx_layout_t layout;
-  logic [31:0] pos;
-  logic [31:0] data_end;
   logic [31:0] pos_next;
   logic [31:0] bytes;
   logic [12:0] data_bytes;
-  logic [31:0] data_wide;
   logic [63:0] host_addr;
-  logic [12:0] page_left;
   logic [12:0] cell_room;
   logic [CELL_COUNT_W-1:0] piece_cells;
-  logic [12:0] cells_wide;
   txp_kind_e kind;
   logic piece_ok;  // a piece of at least one byte fits
   logic need_read;
   logic pdu_end;
   logic req_end;
-  logic [9:0] hdr_end;
   logic at_cap;
   logic empty;
   logic job_full;
@@ -388,78 +415,38 @@ module ero_tx_build_plan
   build_state_t state_next;
   tx_piece_t piece;
 
+  ero_tx_build_piece #(
+      .JOB_PIECES(JOB_PIECES),
+      .JOB_CELLS (JOB_CELLS),
+      .JOB_READS (JOB_READS)
+  ) u_piece (
+      .i_active     (p_state_r.active),
+      .i_pos        (p_state_r.pos),
+      .i_data_done  (p_state_r.data_done),
+      .i_layout     (p_state_r.layout),
+      .i_cont       (cont_r),
+      .i_head       (head_request),
+      .i_rem        (p_rem_r),
+      .i_pieces     (p_pieces_r),
+      .i_cells      (p_cells_r),
+      .i_reads      (p_reads_r),
+      .o_layout     (layout),
+      .o_kind       (kind),
+      .o_bytes      (bytes),
+      .o_data_bytes (data_bytes),
+      .o_host_addr  (host_addr),
+      .o_cell_room  (cell_room),
+      .o_piece_cells(piece_cells),
+      .o_piece_ok   (piece_ok),
+      .o_pos_next   (pos_next),
+      .o_pdu_end    (pdu_end),
+      .o_req_end    (req_end),
+      .o_piece      (piece)
+  );
+
+  assign need_read = kind == TXP_DATA;
+
   always_comb begin
-    if (p_state_r.active) begin
-      layout = p_state_r.layout;
-    end else if (p_state_r.data_done != '0) begin
-      layout = cont_r;
-    end else begin
-      layout = head_request.layout;
-    end
-    pos = p_state_r.active ? p_state_r.pos : '0;
-    data_end = 32'(layout.area) + layout.datal;
-    host_addr = desc.pay_addr + 64'(p_state_r.data_done) + 64'(pos - 32'(layout.area));
-    page_left = 13'd4096 - 13'(host_addr[11:0]);
-    cell_room = '0;
-    if (int'(p_cells_r) < JOB_CELLS) begin
-      cell_room = 13'(JOB_CELLS - int'(p_cells_r)) * 13'd64 - 13'(host_addr[5:0]);
-    end
-
-    if (pos < 32'(layout.area)) begin
-      kind = TXP_HDR;
-    end else if (pos < data_end) begin
-      kind = TXP_DATA;
-    end else begin
-      kind = TXP_DDGST;
-    end
-
-    // Header area
-    hdr_end = 10'(layout.area);
-    if (32'(layout.area) > pos + 32'(p_rem_r)) begin
-      hdr_end = 10'(pos + 32'(p_rem_r));
-    end
-
-    // Payload: one read within one host page and the job's cells
-    data_wide = data_end - pos;
-    if (data_wide > 32'(p_rem_r)) begin
-      data_wide = 32'(p_rem_r);
-    end
-    if (data_wide > 32'd4096) begin
-      data_wide = 32'd4096;
-    end
-    data_bytes = 13'(data_wide);
-    if (data_bytes > page_left) begin
-      data_bytes = page_left;
-    end
-    if (data_bytes > cell_room) begin
-      data_bytes = cell_room;
-    end
-    cells_wide  = (13'(host_addr[5:0]) + data_bytes + 13'd63) >> 6;
-    piece_cells = cells_wide[CELL_COUNT_W-1:0];
-
-    case (kind)
-      TXP_HDR: begin
-        bytes = 32'(hdr_end) - pos;
-        piece_ok = hdr_end > 10'(pos);
-      end
-      TXP_DATA: begin
-        bytes = 32'(data_bytes);
-        piece_ok = data_bytes != '0 && int'(p_reads_r) < JOB_READS;
-      end
-      default: begin
-        bytes = layout.plen - pos;
-        if (bytes > 32'(p_rem_r)) begin
-          bytes = 32'(p_rem_r);
-        end
-        piece_ok = p_rem_r != '0;
-      end
-    endcase
-    need_read = kind == TXP_DATA;
-
-    pos_next = pos + bytes;
-    pdu_end = pos_next == layout.plen;
-    req_end = !(layout.pdu_type == PDU_H2C_DATA && p_state_r.data_done + layout.datal != desc.data_len);
-
     at_cap = int'(i_sum_jobs) >= CONN_JOBS || int'(i_sum_cells) + JOB_CELLS > CONN_CELLS ||
         int'(i_sum_reads) + JOB_READS > CONN_READS;
     empty = !p_state_r.active && p_state_r.count == '0;
@@ -468,7 +455,7 @@ module ero_tx_build_plan
 
   // STEP AND END
   // A job ends when its bytes are used, its piece list is full, it cannot take another piece, the
-  // connection has nothing ready, or the connection is at a cap.
+  // connection has nothing ready, is at a cap or is fenced.
   logic end_block;
   logic end_idle;
 
@@ -476,8 +463,8 @@ module ero_tx_build_plan
   logic request_ready;
 
   assign request_ready = head_ready && (!need_cont || cont_ok_r);
-  assign run = p_valid_r && !p_event_r && !p_check_r;
-  assign end_block = run && p_first_r && at_cap;
+  assign run = p_valid_r && !p_event_r && !p_drop_r && !p_check_r;
+  assign end_block = run && p_first_r && at_cap && !p_fenced_r;
   // A job that fills its piece list, its cells or its reads with bytes granted and work left goes
   // on in a new slot as a further segment, so the scheduler finds its grant used.
   logic data_cap;
@@ -488,16 +475,29 @@ module ero_tx_build_plan
   assign data_cap = request_ready && kind == TXP_DATA &&
       (int'(p_reads_r) == JOB_READS || cell_room == '0);
   assign job_cap = int'(p_pieces_r) == JOB_PIECES || data_cap;
-  assign go_on = run && !end_block && p_rem_r != '0 && !empty && job_cap && i_slot_valid &&
-      !i_backlog;
-  assign cap_wait = run && !end_block && p_rem_r != '0 && !empty && job_cap &&
+  assign go_on = run && !p_fenced_r && !end_block && p_rem_r != '0 && !empty && job_cap &&
+      i_slot_valid && !i_backlog;
+  assign cap_wait = run && !p_fenced_r && !end_block && p_rem_r != '0 && !empty && job_cap &&
       (!i_slot_valid || i_backlog);
-  assign end_idle = run && !end_block && !job_full && empty;
-  assign step = run && !end_block && !job_full && !empty && request_ready && piece_ok &&
-      (!need_read || i_rd_ready);
+  // A fenced job reports idle too, so the scheduler stops offering the connection.
+  assign end_idle = run && (p_fenced_r || !end_block && !job_full && empty);
+  assign step = run && !p_fenced_r && !end_block && !job_full && !empty && request_ready &&
+      piece_ok && (!need_read || i_rd_ready);
   assign job_end = run && !go_on && !cap_wait &&
-      (end_block || job_full || empty || request_ready && !piece_ok);
-  assign queue_pop = step && pdu_end && req_end;
+      (p_fenced_r || end_block || job_full || empty || request_ready && !piece_ok);
+  assign queue_pop = step && pdu_end && req_end || drop_pop;
+
+  // QUEUE DROP
+  // Each ready request still queued, including one planned in part, is retired as flushed, and
+  // the connection's state is written back fresh.
+  assign o_drop_retire_valid = p_valid_r && p_drop_r && p_state_r.count != '0 && head_ready;
+  assign drop_pop = o_drop_retire_valid && i_drop_retire_ready;
+  assign drop_end = p_valid_r && p_drop_r && p_state_r.count == '0;
+  assign o_drop_done = drop_end;
+  assign o_drop_retire_conn = p_conn_r;
+  assign o_drop_retire_entry = head_request.entry;
+  assign o_drop_retire_cookie = head_request.desc.cookie;
+  assign o_drop_retire_op = head_request.desc.op;
 
   always_comb begin
     state_next = p_state_r;
@@ -512,42 +512,6 @@ module ero_tx_build_plan
         state_next.count = p_state_r.count - 1'b1;
       end
     end
-  end
-
-  always_comb begin
-    piece = '0;
-    piece.kind = kind;
-    piece.req_last = pdu_end && req_end;
-    piece.notify = pdu_end && req_end && desc.flags[WRF_NOTIFY];
-    piece.entry = head_request.entry;
-    piece.op = desc.op;
-    piece.cookie = desc.cookie;
-    piece.pdu_type = layout.pdu_type;
-    piece.pdu_flags = layout.pdu_flags;
-    piece.hlen = layout.hlen;
-    piece.pdo = layout.pdo;
-    piece.plen = layout.plen;
-    piece.cccid = desc.cccid;
-    piece.ttag = (layout.pdu_type == PDU_C2H_DATA) ? 16'd0 : desc.ttag;
-    piece.datao = (desc.op == WR_R2T) ? desc.data_off : desc.data_off + p_state_r.data_done;
-    piece.datal = (desc.op == WR_R2T) ? desc.data_len : layout.datal;
-    piece.word = desc.word;
-    piece.hd = layout.hd;
-    piece.from = TXB_HDR_AREA_W'(pos);
-    piece.to = TXB_HDR_AREA_W'(hdr_end);
-    // A digest whose region closed in an earlier segment takes its value from the emitter's store.
-    piece.dg_prior = kind == TXP_HDR && layout.hd && pos >= 32'(layout.hlen) &&
-        pos < 32'(layout.hlen) + DIGEST_BYTES || kind == TXP_DDGST && p_pieces_r == '0;
-    if (kind == TXP_DDGST) begin
-      piece.from = TXB_HDR_AREA_W'(pos - data_end);
-      piece.to   = TXB_HDR_AREA_W'(pos_next - data_end);
-    end
-    piece.lane = host_addr[5:0];
-    piece.bytes = data_bytes;
-    piece.cell_base = 6'(p_cells_r);
-    piece.crc_on = layout.dd;
-    piece.seed = pos == 32'(layout.area);
-    piece.close = pos_next == data_end;
   end
 
   assign o_piece_we = step;
@@ -567,13 +531,13 @@ module ero_tx_build_plan
 
   // LOAD
 
-  assign p_done = p_valid_r && (p_event_r || job_end);
+  assign p_done = p_valid_r && (p_event_r || job_end || drop_end);
   // A job waits while the emitter has enough ready jobs, so jobs are cut at the rate they leave and
   // in the scheduler's order, and the scheduler's shares hold when tx is the bottleneck.
   assign load_job_ok = f_event_r || i_slot_valid && !i_backlog;
   // An event of a connection the planner does not hold is taken in the fetch stage, so ready
   // requests keep coming while the planner works on a long job.
-  assign f_event_done = f_valid_r && f_event_r && !wb_valid &&
+  assign f_event_done = f_valid_r && f_event_r && !f_drop_r && !wb_valid &&
       !(p_valid_r && (p_event_r || p_conn_r == f_conn_r));
   assign load = f_valid_r && (!p_valid_r || p_done) && load_job_ok && !f_event_done;
   assign f_move = load || f_event_done;
@@ -612,7 +576,9 @@ module ero_tx_build_plan
   assign wb_conn  = p_conn_r;
 
   always_comb begin
-    if (p_event_r) begin
+    if (p_drop_r) begin
+      wb_state = '0;
+    end else if (p_event_r) begin
       wb_state = event_state;
     end else begin
       wb_state = p_state_r;
@@ -629,12 +595,14 @@ module ero_tx_build_plan
     if (!i_rst_n) begin
       p_valid_r <= 1'b0;
       p_event_r <= 1'b0;
+      p_drop_r  <= 1'b0;
       p_check_r <= 1'b0;
       p_first_r <= 1'b0;
     end else begin
       if (load) begin
         p_valid_r <= 1'b1;
-        p_event_r <= f_event_r;
+        p_event_r <= f_event_r && !f_drop_r;
+        p_drop_r  <= f_drop_r;
         p_check_r <= !f_event_r;
       end else if (p_done) begin
         p_valid_r <= 1'b0;
@@ -647,6 +615,7 @@ module ero_tx_build_plan
   end
 
   always_ff @(posedge i_clk) begin
+    p_fenced_r <= i_fenced[load?f_conn_r[CONN_W-1:0] : p_conn_r[CONN_W-1:0]];
     if (load) begin
       p_conn_r <= f_conn_r;
       p_entry_r <= f_entry_r;
@@ -672,6 +641,8 @@ module ero_tx_build_plan
         p_reads_r <= p_reads_r + 1'b1;
       end
       p_state_r <= state_next;
+    end else if (drop_pop) begin
+      p_state_r.count <= p_state_r.count - 1'b1;
     end
   end
 
@@ -705,9 +676,6 @@ module ero_tx_build_plan
     o_done_max  <= p_max_r;
     o_done_used <= p_max_r - p_rem_r;
   end
-
-  logic unused_plan;
-  assign unused_plan = ^cells_wide;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -748,6 +716,15 @@ module ero_tx_build_plan
 
   a_one_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(go_on && load));
+
+  a_drop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_drop_r |-> !step && !go_on);
+
+  a_drop_retire_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop_retire_valid && !i_drop_retire_ready |=> o_drop_retire_valid && $stable(
+      o_drop_retire_entry
+  ));
 
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -360,7 +360,8 @@ module ero_tx_build_read
   assign o_landed_slot = tag_slot_r[write_tag];
   assign o_landed_error = write_error || tag_err_r[write_tag];
 
-  // An error response is logged once per read. Its data is landed, but its job never leaves.
+  // An error response is logged once per read as a fatal error, which opens the connection's
+  // fence. Its data is landed, and its job is held until the fence drops it without sending.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err_valid <= 1'b0;

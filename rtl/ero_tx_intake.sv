@@ -95,14 +95,32 @@ module ero_tx_intake
   assign sweep_conn_active = init_r && sweep_r < SWEEP_W'(CONNS);
   assign sweep_free_active = init_r && sweep_r < SWEEP_W'(POOL);
 
-  // ENABLED CONNECTIONS
+  // ENABLED AND FENCED CONNECTIONS
+  // A request whose header is taken in the cycle of its connection's mark or later is flushed.
+  // Only an enable of a disabled connection ends the fence, because a mode write may keep ENABLE
+  // set while the fence runs.
   logic [CONNS-1:0] enabled_r;
+  logic [CONNS-1:0] fenced_r;
+  logic mark;
+  logic enable_now;
+
+  assign mark = i_fence.valid && i_fence.step == FS_MARK;
+  assign enable_now = i_cfg_valid && i_cfg.mode.enable && !enabled_r[i_cfg.conn[CONN_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enabled_r <= '0;
-    end else if (i_cfg_valid) begin
-      enabled_r[i_cfg.conn[CONN_W-1:0]] <= i_cfg.mode.enable;
+      fenced_r  <= '0;
+    end else begin
+      if (i_cfg_valid) begin
+        enabled_r[i_cfg.conn[CONN_W-1:0]] <= i_cfg.mode.enable;
+      end
+      if (enable_now) begin
+        fenced_r[i_cfg.conn[CONN_W-1:0]] <= 1'b0;
+      end
+      if (mark) begin
+        fenced_r[i_fence.conn[CONN_W-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -130,7 +148,9 @@ module ero_tx_intake
   logic retire_crowded;
   logic retire_pop;
 
-  assign stream_open = !init_r && !ctx_wait_r && !o_ctx_valid && !ctx_hold_r;
+  logic release_valid_r;  // the entry of a request flushed at its last beat waits to be freed
+
+  assign stream_open = !init_r && !ctx_wait_r && !o_ctx_valid && !ctx_hold_r && !release_valid_r;
   assign o_wr_tready = stream_open && notice_room && i_ready_room && !i_pool_hold &&
       !retire_crowded;
   assign beat_take = i_wr_tvalid && o_wr_tready;
@@ -158,12 +178,20 @@ module ero_tx_intake
   assign b_conn = b_retire_r ? b_retire_conn_r : b_hdr_r.conn[CONN_W-1:0];
 
   // A one-read one-write RAM returns the old word when read and written in one cycle, so the
-  // state written by the previous verdict is forwarded.
-  assign state_in = (last_write_valid_r && last_write_conn_r == b_conn) ? last_write_state_r :
-      state_read;
+  // state written by the previous verdict is forwarded. A connection enabled since its last
+  // state write starts without a retry.
+  logic [CONNS-1:0] fresh_r;
 
   always_comb begin
-    if (!enabled_r[b_conn]) begin
+    state_in = (last_write_valid_r && last_write_conn_r == b_conn) ? last_write_state_r :
+        state_read;
+    if (fresh_r[b_conn]) begin
+      state_in.retrying = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (!enabled_r[b_conn] || fenced_r[b_conn]) begin
       verdict = VERDICT_FLUSH;
     end else if (state_in.retrying && !b_hdr_r.flags[WRF_RESTART]) begin
       verdict = VERDICT_RETRY;
@@ -208,6 +236,19 @@ module ero_tx_intake
   assign state_waddr = init_r ? sweep_conn : b_conn;
   assign state_wdata = init_r ? '0 : state_out;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else begin
+      if (state_we && !init_r) begin
+        fresh_r[b_conn] <= 1'b0;
+      end
+      if (enable_now) begin
+        fresh_r[i_cfg.conn[CONN_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   ero_ram_1r1w #(
       .DEPTH(CONNS),
       .WIDTH($bits(conn_state_t))
@@ -238,8 +279,14 @@ module ero_tx_intake
   );
 
   // RETIRED ENTRIES
+  // A request flushed at its last beat frees its entry the way a retire does, in a cycle
+  // without a retire from the builder.
+  logic release_push;
+  retire_t release_retire;
   logic [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
   logic retire_in_ready;
+
+  assign release_push = release_valid_r && !i_retire_valid && retire_in_ready;
 
   ero_fifo #(
       .WIDTH($bits(retire_t)),
@@ -247,9 +294,9 @@ module ero_tx_intake
   ) u_retire (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_retire_valid),
+      .i_valid(i_retire_valid || release_push),
       .o_ready(retire_in_ready),
-      .i_data ({i_retire_conn, i_retire_entry}),
+      .i_data (i_retire_valid ? {i_retire_conn, i_retire_entry} : release_retire),
       .o_valid(retire_pending),
       .i_ready(retire_pop),
       .o_data (retire_head),
@@ -361,6 +408,30 @@ module ero_tx_intake
       (cur_hdr.op == WR_CAPSULE_CMD && cur_hdr.flags[WRF_CTX]);
   assign ctx_tag = (cur_hdr.op == WR_R2T) ? cur_hdr.ttag : cur_hdr.cccid;
 
+  // LAST BEAT
+  // A request is decided again at its last beat: one whose connection was marked since its
+  // header is flushed there, sets up no context and frees its entry.
+  logic kept;
+  logic late_flush;
+
+  assign late_flush = write_valid_r && write_last_r && cur_keep &&
+      fenced_r[cur_hdr.conn[CONN_W-1:0]];
+  assign kept = write_valid_r && write_last_r && cur_keep && !late_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+    end else if (late_flush) begin
+      release_valid_r <= 1'b1;
+    end else if (release_push) begin
+      release_valid_r <= 1'b0;
+    end
+    if (late_flush) begin
+      release_retire.conn  <= cur_hdr.conn[CONN_ID_W-1:0];
+      release_retire.entry <= cur_entry;
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < 4; slot++) begin
       extents[slot].addr = write_data_r[128*slot+:64];
@@ -374,7 +445,7 @@ module ero_tx_intake
       ctx_wait_r <= 1'b0;
       ctx_r <= '0;
     end else begin
-      if (write_valid_r && write_last_r && cur_keep && needs_ctx) begin
+      if (kept && needs_ctx) begin
         ctx_valid_r <= 1'b1;
         ctx_wait_r <= 1'b1;
         ctx_r.index <= ctx_tag[CTX_ID_W-1:0];
@@ -435,7 +506,7 @@ module ero_tx_intake
       .i_re   (i_desc_re),
       .i_raddr(i_desc_entry),
       .o_rdata(o_desc),
-      .i_we   (write_valid_r && write_last_r && cur_keep),
+      .i_we   (kept),
       .i_waddr(cur_entry),
       .i_wdata(desc_wdata)
   );
@@ -456,7 +527,7 @@ module ero_tx_intake
       if (free_take) begin
         entry_ready_r[free_entry] <= 1'b0;
       end
-      if (write_valid_r && write_last_r && cur_keep) begin
+      if (kept) begin
         if (needs_ctx) begin
           ctx_entry_valid_r <= 1'b1;
           ctx_entry_r <= cur_entry;
@@ -480,8 +551,7 @@ module ero_tx_intake
     if (!i_rst_n) begin
       ready_valid_r <= 1'b0;
     end else begin
-      ready_valid_r <= (write_valid_r && write_last_r && cur_keep && !needs_ctx) ||
-          (ctx_wait_r && i_ctx_done);
+      ready_valid_r <= (kept && !needs_ctx) || (ctx_wait_r && i_ctx_done);
     end
     if (ctx_wait_r && i_ctx_done) begin
       ready_conn_r  <= ctx_r.conn;
@@ -572,15 +642,15 @@ module ero_tx_intake
   notice_t notice;
 
   assign notice_room = notice_count <= ($clog2(NOTICE_DEPTH + 1))'(NOTICE_DEPTH - 2);
-  assign notice_push = b_valid_r && verdict != VERDICT_ACCEPT;
+  assign notice_push = b_valid_r && verdict != VERDICT_ACCEPT || late_flush;
 
   always_comb begin
     notice = '0;
-    notice.conn = b_hdr_r.conn[CONN_ID_W-1:0];
-    notice.rtype = (verdict == VERDICT_FLUSH) ? CAP_FLUSHED : CAP_RETRY;
-    notice.data[63:0] = b_hdr_r.cookie;
-    notice.data[79:64] = b_hdr_r.conn;
-    notice.data[87:80] = b_hdr_r.op;
+    notice.conn = cur_hdr.conn[CONN_ID_W-1:0];
+    notice.rtype = (late_flush || verdict == VERDICT_FLUSH) ? CAP_FLUSHED : CAP_RETRY;
+    notice.data[63:0] = cur_hdr.cookie;
+    notice.data[79:64] = cur_hdr.conn;
+    notice.data[87:80] = cur_hdr.op;
   end
 
   ero_fifo #(
@@ -606,10 +676,38 @@ module ero_tx_intake
   assign unused_intake = ^{next_rdata_unused, entry_ready_r, i_wr_tkeep, b_single_r, i_retire_conn,
                           cur_hdr.rsvd, cur_hdr.rsvd1, cur_hdr.rsvd2, cur_hdr.rsvd3};
 
-  // FENCE
-  logic unused_fence;
-  assign unused_fence = ^i_fence;
-  assign o_fence_ack  = 1'b0;
+  // QUIESCE
+  // The connection is quiet once no accepted request of it is between its header and its ready
+  // event, and no context setup of it waits for place. Requests taken after the mark are
+  // flushed, so it stays quiet.
+  logic quiesce_pending_r;
+  logic [CONN_W-1:0] quiesce_conn_r;
+  logic quiesce_busy;
+  logic fence_ack_r;
+
+  assign quiesce_busy = (cur_keep && cur_hdr.conn[CONN_W-1:0] == quiesce_conn_r &&
+      (b_valid_r || !first_beat_r || write_valid_r)) ||
+      (ctx_wait_r && ctx_r.conn[CONN_W-1:0] == quiesce_conn_r) ||
+      (release_valid_r && release_retire.conn[CONN_W-1:0] == quiesce_conn_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiesce_pending_r <= 1'b0;
+      fence_ack_r <= 1'b0;
+    end else begin
+      fence_ack_r <= quiesce_pending_r && !quiesce_busy;
+      if (i_fence.valid && i_fence.step == FS_QUIESCE) begin
+        quiesce_pending_r <= 1'b1;
+      end else if (!quiesce_busy) begin
+        quiesce_pending_r <= 1'b0;
+      end
+    end
+    if (i_fence.valid && i_fence.step == FS_QUIESCE) begin
+      quiesce_conn_r <= i_fence.conn[CONN_W-1:0];
+    end
+  end
+
+  assign o_fence_ack = fence_ack_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -652,6 +750,23 @@ module ero_tx_intake
 
   a_free_push_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_retire_r |-> free_push_ready);
+
+  a_no_entry_when_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_take |-> !fenced_r[b_conn] && enabled_r[b_conn]);
+
+  a_quiet_at_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fence_ack |-> !(ctx_wait_r && ctx_r.conn[CONN_W-1:0] == quiesce_conn_r) &&
+      !(o_ctx_valid && o_ctx.conn[CONN_W-1:0] == quiesce_conn_r));
+
+  a_fence_conn_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fence.valid |-> int'(i_fence.conn) < CONNS);
+
+  a_one_notice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_flush |-> !(b_valid_r && verdict != VERDICT_ACCEPT) && !release_valid_r);
 
   a_no_beat_during_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_wait_r |-> !beat_take);

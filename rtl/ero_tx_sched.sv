@@ -109,34 +109,61 @@ module ero_tx_sched
   logic block_r;
   logic [15:0] quantum_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cfg_valid_r   <= 1'b0;
-      work_valid_r  <= 1'b0;
-      idle_valid_r  <= 1'b0;
-      block_valid_r <= 1'b0;
-      quantum_r     <= 16'(QUANTUM_MIN);
-    end else begin
-      cfg_valid_r   <= i_cfg_valid && !init_r;
-      work_valid_r  <= i_work_valid && !init_r;
-      idle_valid_r  <= i_idle_valid && !init_r;
-      block_valid_r <= i_block_valid && !init_r;
-      quantum_r     <= i_glb.quantum < 16'(QUANTUM_MIN) ? 16'(QUANTUM_MIN) : i_glb.quantum;
-    end
-  end
+  // From its mark a connection takes no job, no work and no window. The drop zeroes its window
+  // and deficit once it is off the list, as a disable does.
+  logic enable_now;
+  logic mark_valid;
+  logic [CONN_W-1:0] mark_conn;
+  logic [CONNS-1:0] fenced;
+  logic [CONN_W-1:0] drop_conn;
+  logic drop_free;
+  logic fence_clear;
 
-  always_ff @(posedge i_clk) begin
-    cfg_conn_r <= i_cfg.conn[CONN_W-1:0];
-    cfg_enable_r <= i_cfg.mode.enable;
-    cfg_fields_r.weight <= i_cfg.mode.weight;
-    cfg_fields_r.mss <= i_cfg.mode.mss;
-    work_conn_r <= i_work_conn[CONN_W-1:0];
-    idle_conn_r <= i_idle_conn[CONN_W-1:0];
-    block_conn_r <= i_block_conn[CONN_W-1:0];
-    block_r <= i_block;
-  end
+  ero_tx_sched_events #(
+      .CONNS      (CONNS),
+      .QUANTUM_MIN(QUANTUM_MIN)
+  ) u_events (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init       (init_r),
+      .i_cfg_valid  (i_cfg_valid),
+      .i_cfg        (i_cfg),
+      .i_glb        (i_glb),
+      .i_work_valid (i_work_valid),
+      .i_work_conn  (i_work_conn),
+      .i_idle_valid (i_idle_valid),
+      .i_idle_conn  (i_idle_conn),
+      .i_block_valid(i_block_valid),
+      .i_block_conn (i_block_conn),
+      .i_block      (i_block),
+      .i_fence      (i_fence),
+      .o_cfg_valid  (cfg_valid_r),
+      .o_cfg_conn   (cfg_conn_r),
+      .o_cfg_enable (cfg_enable_r),
+      .o_cfg_weight (cfg_fields_r.weight),
+      .o_cfg_mss    (cfg_fields_r.mss),
+      .o_work_valid (work_valid_r),
+      .o_work_conn  (work_conn_r),
+      .o_idle_valid (idle_valid_r),
+      .o_idle_conn  (idle_conn_r),
+      .o_block_valid(block_valid_r),
+      .o_block_conn (block_conn_r),
+      .o_block      (block_r),
+      .o_quantum    (quantum_r),
+      .i_enable     (enable_now),
+      .o_mark_valid (mark_valid),
+      .o_mark_conn  (mark_conn),
+      .o_fenced     (fenced),
+      .o_drop_conn  (drop_conn),
+      .i_drop_free  (drop_free),
+      .o_clear      (fence_clear),
+      .o_fence_ack  (o_fence_ack)
+  );
 
-  // DECIDE STAGE REGISTERS
+  // PIPELINE REGISTERS
+  logic r_valid_r;
+  logic [CONN_W-1:0] r_conn_r;
+  logic deficit_we;
   logic d_valid_r;
   logic [CONN_W-1:0] d_conn_r;
   logic d_killed_r;
@@ -151,19 +178,6 @@ module ero_tx_sched
   logic [16:0] d_mss_beat_r;  // MSS plus TXS_MIN_JOB
 
   // CONNECTION FLAGS
-  logic [CONNS-1:0] enabled_r;
-  logic [CONNS-1:0] work_r;
-  logic [CONNS-1:0] blocked_r;
-  logic [CONNS-1:0] dry_r;  // left the list with no window, and nothing has added window since
-  logic [CONNS-1:0] queued_r;  // in the entry queue or the active list
-  logic [CONNS-1:0] deficit_stale_r;  // the deficit entry reads as fresh and empty
-  logic disable_now;
-
-  assign disable_now = cfg_valid_r && !cfg_enable_r && enabled_r[cfg_conn_r];
-
-  // JOIN CHECKS
-  // A connection that is enabled, has work, is not blocked and has window is always queued. Each
-  // event that can make the first four true checks its connection and queues it if needed.
   // A credit wakes a connection in phase 0 and a done in phase 1, one cycle after its write, so
   // no more than four connections join in a cycle.
   logic credit_wake;
@@ -174,9 +188,18 @@ module ero_tx_sched
   logic [CONN_W-1:0] slack_wake_conn_r;
   logic wake_valid;
   logic [CONN_W-1:0] wake_conn;
-  logic [SOURCES-1:0] source_valid;
-  logic [CONN_W-1:0] source_conn[SOURCES];
+  logic disable_now;
   logic [SOURCES-1:0] join_push;
+  logic [CONN_W-1:0] source_conn[SOURCES];
+  logic went_dry;
+  logic left_list;
+  logic read_stale;
+  logic drop_queued;
+  logic d_enabled;
+  logic d_work;
+  logic d_blocked;
+  logic [CONNS-1:0] enabled;
+  logic [CONNS-1:0] queued;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,55 +213,46 @@ module ero_tx_sched
   assign wake_valid = phase_r ? slack_wake_r : credit_wake;
   assign wake_conn  = phase_r ? slack_wake_conn_r : credit_wake_conn;
 
-  always_comb begin
-    source_valid[0] = cfg_valid_r && cfg_enable_r;
-    source_conn[0]  = cfg_conn_r;
-    source_valid[1] = work_valid_r;
-    source_conn[1]  = work_conn_r;
-    source_valid[2] = block_valid_r && !block_r;
-    source_conn[2]  = block_conn_r;
-    source_valid[3] = wake_valid;
-    source_conn[3]  = wake_conn;
-  end
-
-  // Flags of the looked-up connections as they stand after this cycle's events. The last
-  // lookup is the connection being decided.
-  localparam int LOOKUPS = SOURCES + 1;
-
-  logic [LOOKUPS-1:0] enabled_next;
-  logic [LOOKUPS-1:0] work_next;
-  logic [LOOKUPS-1:0] blocked_next;
-  logic [LOOKUPS-1:0] dry_next;
-
-  always_comb begin
-    for (int index = 0; index < LOOKUPS; index++) begin
-      logic [CONN_W-1:0] conn;
-      conn = (index == SOURCES) ? d_conn_r : source_conn[index];
-      enabled_next[index] = (cfg_valid_r && cfg_conn_r == conn) ? cfg_enable_r : enabled_r[conn];
-      work_next[index] = (work_valid_r && work_conn_r == conn) ||
-          (work_r[conn] && !(idle_valid_r && idle_conn_r == conn));
-      blocked_next[index] = (block_valid_r && block_conn_r == conn) ? block_r : blocked_r[conn];
-      if (cfg_valid_r && cfg_conn_r == conn && !cfg_enable_r && enabled_r[conn]) begin
-        dry_next[index] = 1'b1;
-      end else if (wake_valid && wake_conn == conn) begin
-        dry_next[index] = 1'b0;
-      end else begin
-        dry_next[index] = dry_r[conn];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int source = 0; source < SOURCES; source++) begin
-      logic repeated;
-      repeated = 1'b0;
-      for (int earlier = 0; earlier < source; earlier++) begin
-        repeated |= source_valid[earlier] && source_conn[earlier] == source_conn[source];
-      end
-      join_push[source] = source_valid[source] && !repeated && !queued_r[source_conn[source]] &&
-          enabled_next[source] && work_next[source] && !blocked_next[source] && !dry_next[source];
-    end
-  end
+  ero_tx_sched_flags #(
+      .CONNS  (CONNS),
+      .SOURCES(SOURCES)
+  ) u_flags (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg_valid      (cfg_valid_r),
+      .i_cfg_conn       (cfg_conn_r),
+      .i_cfg_enable     (cfg_enable_r),
+      .i_work_valid     (work_valid_r),
+      .i_work_conn      (work_conn_r),
+      .i_idle_valid     (idle_valid_r),
+      .i_idle_conn      (idle_conn_r),
+      .i_block_valid    (block_valid_r),
+      .i_block_conn     (block_conn_r),
+      .i_block          (block_r),
+      .i_wake_valid     (wake_valid),
+      .i_wake_conn      (wake_conn),
+      .i_mark_valid     (mark_valid),
+      .i_mark_conn      (mark_conn),
+      .i_fenced         (fenced),
+      .i_decide_conn    (d_conn_r),
+      .i_went_dry       (went_dry),
+      .i_left           (left_list),
+      .i_deficit_written(deficit_we && !sweep),
+      .i_clear          (fence_clear),
+      .i_clear_conn     (drop_conn),
+      .i_read_conn      (r_conn_r),
+      .o_read_stale     (read_stale),
+      .o_clear_queued   (drop_queued),
+      .o_disable        (disable_now),
+      .o_enable         (enable_now),
+      .o_join_push      (join_push),
+      .o_join_conn      (source_conn),
+      .o_decide_open    (d_enabled),
+      .o_decide_work    (d_work),
+      .o_decide_blocked (d_blocked),
+      .o_enabled        (enabled),
+      .o_queued         (queued)
+  );
 
   // ENTRY QUEUE AND ACTIVE LIST
   logic join_valid;
@@ -297,7 +311,7 @@ module ero_tx_sched
       .i_phase           (phase_r),
       .i_sweep           (sweep),
       .i_sweep_conn      (sweep_conn),
-      .i_enabled         (enabled_r),
+      .i_open            (enabled & ~fenced),
       .i_credit_valid    (i_txcr_valid && o_txcr_ready),
       .o_credit_ready    (credit_fifo_ready),
       .i_credit          (i_txcr),
@@ -306,8 +320,8 @@ module ero_tx_sched
       .i_done_conn       (i_done_conn[CONN_W-1:0]),
       .i_done_slack      (i_done_max - i_done_used),
       .o_done_taken      (done_taken),
-      .i_clear           (disable_now),
-      .i_clear_conn      (cfg_conn_r),
+      .i_clear           (disable_now || fence_clear),
+      .i_clear_conn      (disable_now ? cfg_conn_r : drop_conn),
       .i_read            (sums_read),
       .i_read_conn       (sums_read_conn),
       .o_credit_sum      (credit_sum),
@@ -325,11 +339,8 @@ module ero_tx_sched
   // next decision. The deficit entry is written by the decision alone.
   logic read_valid;
   logic [CONN_W-1:0] read_conn;
-  logic r_valid_r;
-  logic [CONN_W-1:0] r_conn_r;
   deficit_t deficit_rdata;
   conn_cfg_t cfg_rdata;
-  logic deficit_we;
   logic [CONN_W-1:0] deficit_waddr;
   deficit_t deficit_wdata;
   logic cfg_we;
@@ -403,7 +414,7 @@ module ero_tx_sched
   logic killed;
 
   always_comb begin
-    if (deficit_stale_r[r_conn_r]) begin
+    if (read_stale) begin
       entry = '{fresh: 1'b1, reserve: '0, base: '0};
     end else if (deficit_fwd_r) begin
       entry = deficit_fwd_data_r;
@@ -470,9 +481,6 @@ module ero_tx_sched
 
   // DECIDE STAGE (phase 0)
   logic d_active;
-  logic d_enabled;
-  logic d_work;
-  logic d_blocked;
   logic d_wake;
   logic window_spent;
   logic rotate_after;
@@ -485,9 +493,6 @@ module ero_tx_sched
   logic alone;
 
   assign d_active = d_valid_r && !phase_r;
-  assign d_enabled = enabled_next[SOURCES];
-  assign d_work = work_next[SOURCES];
-  assign d_blocked = blocked_next[SOURCES];
   assign d_wake = (credit_wake && credit_wake_conn == d_conn_r) ||
       (slack_wake && slack_wake_conn == d_conn_r);
   assign out_free = !o_job_valid && int'(in_flight_r) < JOBS;
@@ -599,56 +604,9 @@ module ero_tx_sched
     end
   end
 
-  // FLAG UPDATES
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enabled_r <= '0;
-      work_r <= '0;
-      blocked_r <= '0;
-      dry_r <= '0;
-      queued_r <= '0;
-      deficit_stale_r <= '0;
-    end else begin
-      if (cfg_valid_r) begin
-        enabled_r[cfg_conn_r] <= cfg_enable_r;
-      end
-      if (idle_valid_r) begin
-        work_r[idle_conn_r] <= 1'b0;
-      end
-      if (work_valid_r) begin
-        work_r[work_conn_r] <= 1'b1;
-      end
-      if (block_valid_r) begin
-        blocked_r[block_conn_r] <= block_r;
-      end
-
-      if (action == TXS_REMOVE_DRY || (action == TXS_JOB && window_spent && !d_wake)) begin
-        dry_r[d_conn_r] <= 1'b1;
-      end
-      if (wake_valid) begin
-        dry_r[wake_conn] <= 1'b0;
-      end
-
-      if (list_pop && !list_push) begin
-        queued_r[d_conn_r] <= 1'b0;
-      end
-      for (int source = 0; source < SOURCES; source++) begin
-        if (join_push[source]) begin
-          queued_r[source_conn[source]] <= 1'b1;
-        end
-      end
-
-      if (deficit_we && !sweep) begin
-        deficit_stale_r[d_conn_r] <= 1'b0;
-      end
-
-      // A disable drops the window, the deficit and the reservations of the connection.
-      if (disable_now) begin
-        dry_r[cfg_conn_r] <= 1'b1;
-        deficit_stale_r[cfg_conn_r] <= 1'b1;
-      end
-    end
-  end
+  // LIST EXITS
+  assign went_dry  = action == TXS_REMOVE_DRY || (action == TXS_JOB && window_spent && !d_wake);
+  assign left_list = list_pop && !list_push;
 
   // JOB OUTPUT
   logic job_valid_r;
@@ -680,10 +638,10 @@ module ero_tx_sched
   end
   assign o_job_bytes = job_bytes_r;
 
-  // FENCE
-  logic unused_fence;
-  assign unused_fence = ^i_fence;
-  assign o_fence_ack  = 1'b0;
+  // WINDOW DROP
+  // No decision of the connection may be in flight, and a disable takes the clear port first.
+  assign drop_free = !drop_queued && !(r_valid_r && r_conn_r == drop_conn) &&
+      !(d_valid_r && d_conn_r == drop_conn) && !disable_now;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -718,14 +676,18 @@ module ero_tx_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       action == TXS_JOB |-> d_enabled && d_work && !d_blocked);
 
-  // Nothing is lost: every connection that could be served is in the entry queue or the list.
-  a_ready_is_queued :
+  // A decision from the cycle after a mark on is never a job of the marked connection.
+  a_no_job_after_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (enabled_r & work_r & ~blocked_r & ~dry_r & ~queued_r) == '0);
+      action == TXS_JOB |-> !fenced[d_conn_r] && !(mark_valid && mark_conn == d_conn_r));
+
+  a_drop_clears_off_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_clear |-> !queued[drop_conn] && !(d_active && d_conn_r == drop_conn));
 
   a_queued_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      queued_r
+      queued
   ) == int'(list_count) + int'(join_count));
 
   a_in_flight_bound :

@@ -13,7 +13,7 @@ module ero_tx_sched_sums
 
     input logic              i_sweep,
     input logic [CONN_W-1:0] i_sweep_conn,
-    input logic [ CONNS-1:0] i_enabled,
+    input logic [ CONNS-1:0] i_open,        // enabled and not fenced
 
     input  logic    i_credit_valid,
     output logic    o_credit_ready,
@@ -114,6 +114,7 @@ module ero_tx_sched_sums
   logic slack_busy_r;
   logic [CONN_W-1:0] slack_conn_r;
   logic [15:0] slack_bytes_r;
+  logic credit_apply;
   logic slack_apply;
   logic [COUNT_W-1:0] credit_rdata;
   logic [COUNT_W-1:0] slack_rdata;
@@ -147,14 +148,16 @@ module ero_tx_sched_sums
     end
   end
 
-  // Dones of a disabled connection belong to a window that was dropped.
-  assign slack_apply = slack_busy_r && i_enabled[slack_conn_r];
+  // Credits of a connection that is disabled or fenced are dropped, and so are its dones, which
+  // belong to a window that was dropped.
+  assign credit_apply = credit_busy_r && i_open[credit_conn_r];
+  assign slack_apply  = slack_busy_r && i_open[slack_conn_r];
 
-  assign credit_base = credit_stale_r[credit_conn_r] ? '0 : credit_rdata;
-  assign slack_base  = slack_stale_r[slack_conn_r] ? '0 : slack_rdata;
+  assign credit_base  = credit_stale_r[credit_conn_r] ? '0 : credit_rdata;
+  assign slack_base   = slack_stale_r[slack_conn_r] ? '0 : slack_rdata;
 
   always_comb begin
-    credit_we = i_sweep || credit_busy_r;
+    credit_we = i_sweep || credit_apply;
     credit_write.conn = i_sweep ? i_sweep_conn : credit_conn_r;
     credit_write.sum = i_sweep ? '0 : credit_base + COUNT_W'(credit_bytes_r);
     slack_we = i_sweep || slack_apply;
@@ -162,7 +165,7 @@ module ero_tx_sched_sums
     slack_write.sum = i_sweep ? '0 : slack_base + COUNT_W'(slack_bytes_r);
   end
 
-  assign o_credit_wake = credit_busy_r && credit_bytes_r != '0;
+  assign o_credit_wake = credit_apply && credit_bytes_r != '0;
   assign o_credit_wake_conn = credit_conn_r;
   assign o_slack_wake = slack_apply && slack_bytes_r != '0;
   assign o_slack_wake_conn = slack_conn_r;

@@ -5,5 +5,7 @@ ero_tx_sched_list.sv
 ero_tx_sched_join.sv
 ero_tx_sched_sums.sv
 ero_tx_sched_decide.sv
+ero_tx_sched_events.sv
+ero_tx_sched_flags.sv
 ero_tx_sched.sv
 fv_ero_tx_sched.sv

@@ -26,6 +26,10 @@ module fv_ero_tx_sched
     input logic [         15:0] i_done_max,
     input logic [         15:0] i_done_used,
 
+    input logic       i_fence_valid,
+    input logic [2:0] i_fence_step,
+    input logic [1:0] i_fence_conn,
+
     // Fixed for the whole run: the connection the properties watch, and each weight and MSS
     input logic [1:0] i_watch,
     input logic [1:0] i_weight[4],
@@ -67,10 +71,16 @@ module fv_ero_tx_sched
   logic init_done;
   glb_cfg_t glb;
   logic [15:0] done_max;
+  fence_cmd_t fence;
+  logic fence_ack;
 
   always_comb begin
     glb = '0;
     glb.quantum = 16'(QUANTUM);
+    fence = '0;
+    fence.valid = i_fence_valid;
+    fence.step = fence_step_e'(i_fence_step);
+    fence.conn = CONN_ID_W'(i_fence_conn);
   end
 
   ero_tx_sched #(
@@ -101,8 +111,8 @@ module fv_ero_tx_sched
       .i_done_conn  (i_done_conn),
       .i_done_max   (done_max),
       .i_done_used  (i_done_used),
-      .i_fence      ('0),
-      .o_fence_ack  (),
+      .i_fence      (fence),
+      .o_fence_ack  (fence_ack),
       .o_init_done  (init_done)
   );
 
@@ -148,6 +158,20 @@ module fv_ero_tx_sched
   amount_t available;  // deficit of the watched connection as its decision sees it
   logic [15:0] held[JOBS];  // bytes of the jobs the builder holds, oldest first
 
+  // Fences: every connection's enable and fence, the window drop waiting for its acknowledge,
+  // and the cycles since the watched connection's mark.
+  logic [CONNS-1:0] enabled_all;
+  logic [CONNS-1:0] fenced_all;
+  logic [CONNS-1:0] dropped_all;
+  logic drop_open;
+  logic [1:0] drop_conn;
+  logic [1:0] mark_age;
+  logic job_hold;  // the job on the port was there in the last cycle and not taken
+  logic job_new;
+  logic mark;
+  logic drop;
+  logic fenced;
+
   logic [1:0] watch;
   logic credit_take;
   logic job_take;
@@ -178,6 +202,10 @@ module fv_ero_tx_sched
   assign watch_job = job_decided && watch_decided;
   assign disabling = watch_cfg && !i_cfg.mode.enable && enabled;
   assign done_max = watch_done ? held[0] : i_done_max;
+  assign mark = i_fence_valid && fence.step == FS_MARK;
+  assign drop = i_fence_valid && fence.step == FS_TXDROP;
+  assign fenced = fenced_all[watch];
+  assign job_new = job_valid && !job_hold;
 
   function automatic amount_t quantum_of(logic [1:0] conn_weight);
     return (conn_weight == '0) ? amount_t'(QUANTUM) : amount_t'(conn_weight) << $clog2(QUANTUM);
@@ -200,6 +228,24 @@ module fv_ero_tx_sched
   always_comb begin
     if (!init_done || !i_rst_n) begin
       assume (!i_cfg_valid && !i_work_valid && !i_idle_valid && !i_block_valid && !i_done_valid);
+      assume (!i_fence_valid);
+    end
+    // Fences as the controller runs them: a mark for an enabled connection without a fence, one
+    // window drop at a time for a connection marked earlier, and a disable only after the drop.
+    if (i_fence_valid) begin
+      assume (i_fence_step <= 3'(FS_TXDROP));
+      if (mark) assume (enabled_all[i_fence_conn] && !fenced_all[i_fence_conn]);
+      if (drop) begin
+        assume (fenced_all[i_fence_conn] && !dropped_all[i_fence_conn] && !drop_open);
+      end
+    end
+    if (i_cfg_valid && fenced_all[cfg_conn]) begin
+      assume (dropped_all[cfg_conn] && !(drop_open && drop_conn == cfg_conn));
+    end
+    // Credit of the watched connection comes while it is enabled and not fenced, so the window
+    // kept here is exact. The unit testbench sends credit at other times.
+    if (watch_credit) begin
+      assume ((enabled || (watch_cfg && i_cfg.mode.enable)) && !fenced);
     end
 `ifdef FV_PROGRESS
     // The progress proof keeps the builder ready, returns every job whole, takes credits of 64
@@ -210,6 +256,11 @@ module fv_ero_tx_sched
     if (i_txcr_valid) assume (i_txcr.bytes == 20'd64);
     if (i_cfg_valid) assume (i_cfg.mode.enable);
     if (i_cfg_valid) assume (cfg_conn == watch || cfg_conn == watch + 2'(ACTIVE - 1));
+    assume (!i_fence_valid);
+`endif
+`ifdef FV_COVER
+    // Fences have covers of their own, which keeps this search as short as before.
+    assume (!i_fence_valid);
 `endif
     if (i_cfg_valid) begin
       assume (int'(i_cfg.conn) < CONNS);
@@ -254,7 +305,36 @@ module fv_ero_tx_sched
       window <= '0;
       reserved <= '0;
       deficit <= '0;
+      enabled_all <= '0;
+      fenced_all <= '0;
+      dropped_all <= '0;
+      drop_open <= 1'b0;
+      drop_conn <= '0;
+      mark_age <= '0;
+      job_hold <= 1'b0;
     end else begin
+      job_hold <= job_valid && !i_job_ready;
+      if (i_cfg_valid) begin
+        enabled_all[cfg_conn] <= i_cfg.mode.enable;
+        if (i_cfg.mode.enable && !enabled_all[cfg_conn]) begin
+          fenced_all[cfg_conn]  <= 1'b0;
+          dropped_all[cfg_conn] <= 1'b0;
+        end
+      end
+      if (mark) fenced_all[i_fence_conn] <= 1'b1;
+      if (mark && i_fence_conn == watch) begin
+        mark_age <= '0;
+      end else if (mark_age != '1) begin
+        mark_age <= mark_age + 1'b1;
+      end
+      if (drop) begin
+        drop_open <= 1'b1;
+        drop_conn <= i_fence_conn;
+      end
+      if (fence_ack) begin
+        drop_open <= 1'b0;
+        dropped_all[drop_conn] <= 1'b1;
+      end
       for (int conn = 0; conn < CONNS; conn++) begin
         logic decided_here;
         logic done_here;
@@ -279,7 +359,8 @@ module fv_ero_tx_sched
         reserved_next = reserved;
         deficit_next  = deficit;
         if (watch_credit) window_next += amount_t'(i_txcr.bytes);
-        if (watch_done) begin
+        // The window of a fenced connection is dropped, and its dones with it.
+        if (watch_done && !fenced) begin
           window_next -= amount_t'(i_done_used);
           reserved_next -= amount_t'(done_max);
         end
@@ -300,10 +381,10 @@ module fv_ero_tx_sched
           if (dut.action == TXS_REMOVE_IDLE) fresh <= 1'b1;
         end
         if (watch_cfg) enabled <= i_cfg.mode.enable;
-        if (disabling) begin
-          // Credit taken in the cycle of the disable counts for the next enable.
-          window_next  = watch_credit ? amount_t'(i_txcr.bytes) : '0;
-          deficit_next = '0;
+        if (disabling || (fence_ack && drop_conn == watch)) begin
+          window_next   = '0;
+          reserved_next = '0;
+          deficit_next  = '0;
           fresh <= 1'b1;
         end
         window   <= window_next;
@@ -311,6 +392,11 @@ module fv_ero_tx_sched
         deficit  <= deficit_next;
       end
 
+      // An enable starts the connection without work and unblocked.
+      if (watch_cfg && i_cfg.mode.enable && !enabled) begin
+        work <= 1'b0;
+        blocked <= 1'b0;
+      end
       if (i_idle_valid && i_idle_conn[1:0] == watch) work <= 1'b0;
       if (i_work_valid && i_work_conn[1:0] == watch) work <= 1'b1;
       if (i_block_valid && i_block_conn[1:0] == watch) blocked <= i_block;
@@ -331,7 +417,24 @@ module fv_ero_tx_sched
       assert (amount_t'(dut.job_bytes) <= window - reserved);
       assert (amount_t'(dut.job_bytes) <= available);
       assert (dut.job_bytes <= 16'(i_mss[watch]));
-      assert (enabled && work && !blocked);
+      assert (enabled && !fenced && work && !blocked);
+    end
+  end
+`endif
+
+  // Fence: from the second cycle after its mark no new job of the watched connection shows on the
+  // job port, and a window drop is acknowledged only once the connection is off the list, out of
+  // the decision pipeline, and its window and deficit read as zero.
+`ifdef FV_FENCE
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (!(job_new && job_conn[1:0] == watch && fenced && mark_age != '0));
+      if (fence_ack && drop_conn == watch) begin
+        assert (!dut.u_flags.queued_r[watch] && !(dut.d_valid_r && dut.d_conn_r == watch));
+        assert (dut.u_sums.credit_stale_r[watch] && dut.u_sums.slack_stale_r[watch]);
+        assert (dut.u_flags.deficit_stale_r[watch]);
+      end
+      assert (!(fence_ack && !drop_open));
     end
   end
 `endif
@@ -343,7 +446,7 @@ module fv_ero_tx_sched
   logic ready;
   logic [5:0] wait_decisions;
 
-  assign ready = enabled && work && !blocked && !dut.dry_r[watch] && window > reserved;
+  assign ready = enabled && !fenced && work && !blocked && !dut.u_flags.dry_r[watch] && window > reserved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !ready || watch_job) begin
@@ -365,7 +468,8 @@ module fv_ero_tx_sched
 `ifdef FV_LOST
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert ((dut.enabled_r & dut.work_r & ~dut.blocked_r & ~dut.dry_r & ~dut.queued_r) == '0);
+      assert ((dut.u_flags.enabled_r & ~dut.fenced & dut.u_flags.work_r & ~dut.u_flags.blocked_r & ~dut.u_flags.dry_r &
+               ~dut.u_flags.queued_r) == '0);
     end
   end
 `endif
@@ -380,6 +484,15 @@ module fv_ero_tx_sched
       cover (watch_done && i_done_used < done_max);
       cover (watch_decided && dut.action == TXS_REMOVE_IDLE);
       cover (watch_job && fresh && deficit != '0);
+    end
+  end
+`endif
+
+`ifdef FV_FENCE_COVER
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cover (job_new && job_conn[1:0] == watch && fenced);
+      cover (fence_ack && drop_conn == watch);
     end
   end
 `endif

@@ -12,6 +12,14 @@ module tb_ero_tx_build;
   localparam int RATE_CYCLES = 2_000;
   localparam real RATE_DATA_TARGET = 1.0;  // tx beats a cycle, 4 KiB data PDUs with both digests
   localparam real RATE_RESP_TARGET = 0.5;  // CapsuleResp PDUs a cycle with header digest
+  localparam int CELLS = TXLAND_BYTES / CELL_BYTES;
+  localparam int FENCE_WAIT = 20_000;  // cycles from the drop step to the acknowledge
+  localparam int STALL_HOLD = 1_500;  // cycles a stalled read holds the drop back
+  localparam int SEQUENCE_GAP = 1_100;  // the buffer flush and the context sweep before the drop
+  // A segment cut before the mark may still start on tx within this many tx beats of the mark,
+  // while the output FIFO and the chunk pipeline drain.
+  localparam int MARK_SLACK_BEATS = 128;
+  localparam longint REGION_BYTES = 64'h10_0000;  // payload of connection c lies at c MiB
 
   // CLOCK AND RESET
   logic   clk;
@@ -105,6 +113,10 @@ module tb_ero_tx_build;
   err_t err;
   logic build_init_done;
   logic init_done;
+  fence_cmd_t fence;
+  logic intake_fence_ack;
+  logic sched_fence_ack;
+  logic build_fence_ack;
 
   assign init_done = intake_init_done && sched_init_done && build_init_done;
 
@@ -145,8 +157,8 @@ module tb_ero_tx_build;
       .o_retire_ready(retire_ready),
       .i_retire_conn (retire_conn),
       .i_retire_entry(retire_entry),
-      .i_fence       ('0),
-      .o_fence_ack   (),
+      .i_fence       (fence),
+      .o_fence_ack   (intake_fence_ack),
       .o_init_done   (intake_init_done)
   );
 
@@ -176,8 +188,8 @@ module tb_ero_tx_build;
       .i_done_conn  (done_conn),
       .i_done_max   (done_max),
       .i_done_used  (done_used),
-      .i_fence       ('0),
-      .o_fence_ack   (),
+      .i_fence      (fence),
+      .o_fence_ack  (sched_fence_ack),
       .o_init_done  (sched_init_done)
   );
 
@@ -242,8 +254,8 @@ module tb_ero_tx_build;
       .o_ntc         (build_ntc),
       .o_err_valid   (err_valid),
       .o_err         (err),
-      .i_fence       ('0),
-      .o_fence_ack   (),
+      .i_fence       (fence),
+      .o_fence_ack   (build_fence_ack),
       .o_init_done   (build_init_done)
   );
 
@@ -288,6 +300,47 @@ module tb_ero_tx_build;
     if (errors <= 20) $error("tb_ero_tx_build: %s", text);
   endfunction
 
+  // FENCE STATE
+  // Each accepted request is tracked with the answers it got. A connection is live, fenced from
+  // its mark, or dropped from the acknowledge of its drop step until it is enabled again.
+  typedef enum {
+    CONN_LIVE,
+    CONN_FENCED,
+    CONN_DROPPED
+  } conn_phase_e;
+
+  class tracked_request;
+    ero_tx_expected_request entry;
+    int unsigned epoch;
+    int unsigned done_count;
+    int unsigned flushed_count;
+    int unsigned retry_count;
+    bit expect_retry;
+    longint answer_cycle;  // of its CAP_FLUSHED or CAP_RETRY
+  endclass
+
+  tracked_request tracked[$];
+  tracked_request by_cookie[bit [63:0]];
+  conn_phase_e phase[CONNS];
+  int unsigned epoch[CONNS];
+  bit credit_stop[CONNS];
+  bit read_stall[CONNS];
+  bit read_error_next[CONNS];
+  int unsigned errors_expected[CONNS];
+  longint bytes_after_mark[CONNS];
+  longint mark_cycle[CONNS];
+  longint mark_beats[CONNS];  // tx beats of every connection before the mark
+  int unsigned intake_acks;
+  longint intake_ack_cycle;
+  int unsigned sched_acks;
+  int unsigned build_acks;
+  int unsigned drops_sent;
+  bit blocked[CONNS];  // by the last block or unblock event
+  bit blocked_at_mark[CONNS];
+  bit fences_done;
+  bit tx_hold;  // tx takes nothing
+  bit tx_slow;  // tx takes a beat in ten cycles
+
   // WORK REQUESTS
   // A request is submitted to the model once its last beat has been taken.
   ero_work_request pending[$];
@@ -299,6 +352,10 @@ module tb_ero_tx_build;
   int unsigned credit_max;
   bit go;
   bit credit_go;  // rate runs fill the pool before any window is given
+  bit wr_hold;  // the beat wr_hold_beat of the request on wr waits
+  int unsigned wr_hold_beat;
+  bit intake_marked[CONNS];  // from the cycle of the mark
+  longint intake_mark_cycle[CONNS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -306,10 +363,16 @@ module tb_ero_tx_build;
       beat_index = 0;
       current = null;
     end else begin
+      if (fence.valid && fence.step == FS_MARK && int'(fence.conn) < CONNS) begin
+        intake_marked[int'(fence.conn)] = 1'b1;
+        intake_mark_cycle[int'(fence.conn)] = cycle;
+      end
       if (wr_tvalid && wr_tready) begin
+        if (test_name == "fence_intake" && beat_index == 0) intake_header(current);
         beat_index++;
         if (wr_tlast) begin
-          void'(model.submit(current, modes[current.conn]));
+          if (test_name == "fence_intake") intake_last(current);
+          else track(model.submit(current, modes[current.conn]));
           current = null;
           beat_index = 0;
         end
@@ -324,7 +387,10 @@ module tb_ero_tx_build;
           conn = pending[index].conn;
           if (!seen[conn]) begin
             seen[conn] = 1'b1;
-            if (current == null && model.owed_bytes(conn) < owed_limit) begin
+            if (current == null && (phase[conn] == CONN_LIVE || test_name == "fence_intake") &&
+                model.owed_bytes(
+                    conn
+                ) < owed_limit) begin
               current = pending[index];
               pending.delete(index);
               beats.delete();
@@ -333,13 +399,22 @@ module tb_ero_tx_build;
           end
         end
       end
-      if (current != null && (beat_index != 0 || below(100) < wr_percent)) begin
+      if (current != null && !(wr_hold && beat_index == wr_hold_beat) && (beat_index != 0 || below(
+              100
+          ) < wr_percent)) begin
         wr_tvalid <= 1'b1;
         wr_tdata  <= beats[beat_index].data;
         wr_tlast  <= beat_index == beats.size() - 1;
       end else begin
         wr_tvalid <= 1'b0;
       end
+    end
+  end
+
+  // Fence runs keep every connection busy until the last fence is done.
+  always @(posedge clk) begin
+    if (rst_n && go && test_name == "fence" && !fences_done && pending.size() < 60) begin
+      pending.push_back(make_request(below(CONNS), below(6)));
     end
   end
 
@@ -375,8 +450,10 @@ module tb_ero_tx_build;
       if (!(txcr_valid && !txcr_ready)) begin
         int unsigned conn;
         conn = below(CONNS);
-        txcr_valid <= credit_go && window[conn] < window_level && below(100) < 30;
-        txcr.conn  <= CONN_ID_W'(conn);
+        txcr_valid <= credit_go && window[conn] < window_level && below(
+            100
+        ) < 30 && phase[conn] == CONN_LIVE && !credit_stop[conn];
+        txcr.conn <= CONN_ID_W'(conn);
         txcr.bytes <= CREDIT_W'(1 + below(credit_max));
       end
     end
@@ -435,6 +512,17 @@ module tb_ero_tx_build;
                  ));
           end
         end
+        if (phase[int'(tx_tuser.conn)] == CONN_DROPPED)
+          fail($sformatf("conn %0d sends on tx after its drop was acknowledged", tx_tuser.conn));
+        if (phase[int'(tx_tuser.conn)] == CONN_FENCED && !in_segment &&
+            sent_beats > mark_beats[int'(tx_tuser.conn)] + longint'(MARK_SLACK_BEATS))
+          fail($sformatf(
+               "conn %0d starts a segment %0d tx beats after its mark",
+               tx_tuser.conn,
+               sent_beats - mark_beats[int'(tx_tuser.conn)]
+               ));
+        if (phase[int'(tx_tuser.conn)] == CONN_FENCED && cycle > mark_cycle[int'(tx_tuser.conn)])
+          bytes_after_mark[int'(tx_tuser.conn)] += longint'(beat_bytes.size());
         model.accepted(32'(tx_tuser.conn), beat_bytes, cycle);
         decode_beat(32'(tx_tuser.conn), beat_bytes);
         in_segment   = 1;
@@ -456,292 +544,39 @@ module tb_ero_tx_build;
           in_segment = 0;
         end
       end
-      tx_tready <= below(100) < ready_percent;
+      tx_tready <= !tx_hold && below(100) < (tx_slow ? 10 : ready_percent);
     end
   end
 
-  // HOST MEMORY READS
-  typedef struct {
-    int unsigned id;
-    longint unsigned addr;
-    int unsigned beats;
-    int unsigned sent;
-    longint due;
-  } host_read_t;
+  `include "tb_ero_tx_build_host.svh"
 
-  host_read_t reads[$];
-  bit [63:0] id_busy;
-  int unsigned r_pick;
-  bit r_active;
+  // FENCE ACKNOWLEDGES
+  always @(posedge clk) begin
+    if (rst_n && block_valid && int'(block_conn) < CONNS) blocked[int'(block_conn)] = block;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      arready <= 1'b0;
-      rvalid  <= 1'b0;
-      r_active = 0;
-      id_busy  = '0;
-      reads.delete();
+      intake_acks = 0;
+      sched_acks  = 0;
+      build_acks  = 0;
     end else begin
-      if (arvalid && arready) begin
-        host_read_t entry;
-        if (araddr[5:0] != 0) fail("read not 64-byte aligned");
-        if (int'(araddr[11:6]) + int'(arlen) >= 64) fail("read crosses 4 KiB");
-        if (arid < 4) fail($sformatf("payload read with ID %0d", arid));
-        if (id_busy[arid]) fail($sformatf("two reads outstanding on ID %0d", arid));
-        id_busy[arid] = 1;
-        entry.id = 32'(arid);
-        entry.addr = araddr;
-        entry.beats = int'(arlen) + 1;
-        entry.sent = 0;
-        entry.due = cycle + longint'(read_latency) + longint'(below(read_latency + 1));
-        reads.push_back(entry);
+      if (intake_fence_ack) begin
+        intake_acks++;
+        intake_ack_cycle = cycle;
       end
-      arready <= below(100) < 70;
-
-      if (rvalid && rready) begin
-        reads[r_pick].sent++;
-        if (reads[r_pick].sent == reads[r_pick].beats) begin
-          id_busy[reads[r_pick].id] = 0;
-          reads.delete(r_pick);
-        end
-        r_active = 0;
-      end
-      if (!(rvalid && !rready)) begin
-        int candidates[$];
-        rvalid <= 1'b0;
-        candidates.delete();
-        foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
-        if (candidates.size() != 0 && below(100) < ready_percent) begin
-          longint unsigned base;
-          r_pick = candidates[below(candidates.size())];
-          base   = reads[r_pick].addr + 64 * reads[r_pick].sent;
-          for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-            rdata[8*lane+:8] <= memory.read_byte(base + 64'(lane));
-          end
-          rid <= AXI_ID_W'(reads[r_pick].id);
-          rlast <= reads[r_pick].sent + 1 == reads[r_pick].beats;
-          rresp <= 2'b00;
-          rvalid <= 1'b1;
-        end
-      end
+      if (sched_fence_ack) sched_acks++;
+      if (build_fence_ack) build_acks++;
     end
   end
 
-  // NOTICES
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ntc_ready <= 1'b0;
-    end else begin
-      if (ntc_valid && ntc_ready) begin
-        ero_cap_record record;
-        record = new();
-        record.conn = 32'(ntc.conn);
-        record.rtype = ntc.rtype;
-        record.status = ntc.status;
-        for (int i = 0; i < 11; i++) record.bytes.push_back(ntc.data[8*i+:8]);
-        record.first_cycle = cycle;
-        record.cycle = cycle;
-        if (ntc.rtype == CAP_WR_DONE) begin
-          model.notice(record);
-          notices_seen++;
-        end else begin
-          fail($sformatf("unexpected %s", record.describe()));
-        end
-      end
-      ntc_ready <= below(100) < ready_percent;
-    end
-  end
+  `include "tb_ero_tx_build_trace.svh"
 
-  always @(posedge clk) begin
-    if (rst_n && err_valid) fail($sformatf("error report code %0d conn %0d", err.code, err.conn));
-  end
+  `include "tb_ero_tx_build_stimulus.svh"
 
-  // TRACE
-  bit trace;
+  `include "tb_ero_tx_build_fence.svh"
 
-  always @(posedge clk) begin
-    if (trace && rst_n) begin
-      if (ready_valid) $display("%0d ready conn %0d entry %0d", cycle, ready_conn, ready_entry);
-      if (work_valid) $display("%0d work %0d", cycle, work_conn);
-      if (idle_valid) $display("%0d idle %0d", cycle, idle_conn);
-      if (block_valid) $display("%0d block %0d %0d", cycle, block_conn, block);
-      if (job_valid && job_ready) $display("%0d job %0d %0d", cycle, job_conn, job_bytes);
-      if (done_valid)
-        $display("%0d done %0d max %0d used %0d", cycle, done_conn, done_max, done_used);
-      if (u_build.u_plan.o_piece_we)
-        $display(
-            "%0d piece conn %0d slot %0d op %0d entry %0d kind %0d bytes %0d from %0d to %0d",
-            cycle,
-            u_build.u_plan.p_conn_r,
-            u_build.u_plan.p_slot_r,
-            u_build.u_plan.piece.op,
-            u_build.u_plan.piece.entry,
-            u_build.u_plan.piece.kind,
-            u_build.u_plan.bytes,
-            u_build.u_plan.piece.from,
-            u_build.u_plan.piece.to
-        );
-      if (rvalid)
-        $display(
-            "%0d r id %0d last %0d ready %0d busy %0d",
-            cycle,
-            rid,
-            rlast,
-            rready,
-            u_build.u_read.busy_r[rid-4]
-        );
-      if (u_build.u_plan.load)
-        $display(
-            "%0d load conn %0d event %0d pos %0d active %0d bypass %0d fresh %0d hit %0d",
-            cycle,
-            u_build.u_plan.f_conn_r,
-            u_build.u_plan.f_event_r,
-            u_build.u_plan.load_state.pos,
-            u_build.u_plan.load_state.active,
-            u_build.u_plan.p_done && u_build.u_plan.p_conn_r == u_build.u_plan.f_conn_r,
-            u_build.u_plan.f_fresh_r,
-            u_build.u_plan.wb_hit_r
-        );
-      if (u_build.u_plan.wb_valid)
-        $display(
-            "%0d wb conn %0d pos %0d active %0d",
-            cycle,
-            u_build.u_plan.wb_conn,
-            u_build.u_plan.wb_state.pos,
-            u_build.u_plan.wb_state.active
-        );
-      if (u_build.u_plan.f_take) $display("%0d ftake conn %0d", cycle, u_build.u_plan.f_in_conn);
-      if (arvalid && arready) $display("%0d ar id %0d addr %h len %0d", cycle, arid, araddr, arlen);
-      if (u_build.u_emit.o_pick_take) $display("%0d pick %0d", cycle, u_build.u_emit.i_pick_slot);
-      if (tx_tvalid && tx_tready)
-        $display(
-            "%0d tx conn %0d keep %h last %0d data %h",
-            cycle,
-            tx_tuser.conn,
-            tx_tkeep,
-            tx_tlast,
-            tx_tdata
-        );
-      if (u_build.chunk_valid)
-        $display(
-            "%0d chunk conn %0d lo %0d n %0d lane %0d end %0d region %0d %0d-%0d s%0d c%0d",
-            cycle,
-            u_build.chunk_conn,
-            u_build.chunk.lo,
-            u_build.chunk.n,
-            u_build.chunk.lane,
-            u_build.chunk.seg_end,
-            u_build.chunk_region.valid,
-            u_build.chunk_region.lo,
-            u_build.chunk_region.hi,
-            u_build.chunk_region.seed,
-            u_build.chunk_region.close
-        );
-    end
-  end
-
-  // PROBE
-  always @(posedge clk) begin
-    if ($test$plusargs("probe") && cycle > 4500 && cycle < 4600) begin
-      $display(
-          "%0d txv %0d issue %0d pv %0d room %0d pick %0d rd %0d pfifo %0d jobs %b rv %0d ar %0d",
-          cycle, tx_tvalid, u_build.u_emit.issue, u_build.u_emit.piece_valid, u_build.u_emit.i_room,
-          u_build.u_emit.i_pick_valid, u_build.u_emit.reader_active_r, u_build.u_emit.piece_count,
-          u_build.u_jobs.valid_r & u_build.u_jobs.planned_r, rvalid && rready, arvalid);
-    end
-  end
-
-  // STIMULUS
-  function automatic ero_work_request make_request(int unsigned conn, int unsigned kind);
-    ero_work_request request;
-    wr_op_e ops[6] = '{WR_CAPSULE_RESP, WR_R2T, WR_H2C_DATA, WR_C2H_DATA, WR_CAPSULE_CMD, WR_RAW};
-    request = new(ops[kind]);
-    request.conn = conn;
-    request.notify = below(100) < 60;
-    request.cookie = {32'(rng.next32()), 32'(rng.next32())};
-    request.cccid = 16'(rng.next32());
-    request.ttag = 16'(rng.next32());
-    request.data_off = 32'(below(100000));
-    request.pay_addr = 64'(below(1 << 20));
-    foreach (request.cqe[i]) request.cqe[i] = 8'(rng.next32());
-    foreach (request.sqe[i]) request.sqe[i] = 8'(rng.next32());
-    case (request.op)
-      WR_H2C_DATA, WR_C2H_DATA: begin
-        request.data_len = 32'(1 + below(below(100) < 30 ? 200 : 9000));
-        request.last = below(100) < 50;
-        request.success = request.op == WR_C2H_DATA && request.last && below(100) < 50;
-      end
-      WR_R2T: begin
-        request.data_len = 32'(1 + below(50000));
-        request.add_inline_extent(64'h1000, 4096);
-      end
-      WR_CAPSULE_CMD: begin
-        request.context_setup = below(100) < 30;
-        if (request.context_setup) begin
-          request.data_len = 32'(4096);
-          request.add_inline_extent(64'h2000, 4096);
-        end else begin
-          request.data_len = 32'(below(100) < 50 ? 0 : 1 + below(3000));
-        end
-      end
-      WR_RAW: begin
-        ero_pdu pdu;
-        byte unsigned bytes[$];
-        pdu = new(below(2) == 0 ? PDU_IC_RESP : PDU_C2H_TERM_REQ);
-        pdu.fei = 32'(rng.next32());
-        pdu.max_value = 32'(rng.next32());
-        pdu.encode(bytes);
-        request.raw_header = bytes;
-      end
-      default: ;
-    endcase
-    return request;
-  endfunction
-
-  task automatic configure(int unsigned conn, ero_conn_mode mode);
-    @(posedge clk);
-    cfg_valid <= 1'b1;
-    cfg.conn  <= CONN_ID_W'(conn);
-    cfg.mode  <= mode.pack();
-    @(posedge clk);
-    cfg_valid <= 1'b0;
-  endtask
-
-  task automatic run_random(int unsigned count);
-    int unsigned codes[6] = '{0, 1, 3, 7, 15, 31};
-    for (int conn = 0; conn < CONNS; conn++) begin
-      modes[conn].hdgst = below(2) == 1;
-      modes[conn].ddgst = below(2) == 1;
-      modes[conn].tx_pda = 5'(codes[below(6)]);
-      modes[conn].maxh2c = 64 + below(8000);
-      modes[conn].mss = 128 + below(3000);
-      modes[conn].weight = 1 + below(4);
-    end
-    for (int i = 0; i < count; i++) begin
-      pending.push_back(make_request(below(CONNS), below(6)));
-    end
-  endtask
-
-  // One connection of 4 KiB C2HData with both digests, or back-to-back CapsuleResp
-  task automatic run_rate(bit data);
-    for (int conn = 0; conn < CONNS; conn++) begin
-      modes[conn].hdgst = 1;
-      modes[conn].ddgst = 1;
-      modes[conn].tx_pda = 0;
-      modes[conn].mss = data ? 8960 : 1448;
-      modes[conn].weight = 1;
-    end
-    for (int i = 0; i < (data ? 600 : 4000); i++) begin
-      ero_work_request request;
-      request = make_request(i % CONNS, data ? 3 : 0);
-      request.notify = 0;
-      if (data) begin
-        request.data_len = 4096;
-        request.pay_addr = 64'(i % 64) << 12;
-      end
-      pending.push_back(request);
-    end
-  endtask
+  `include "tb_ero_tx_build_intake.svh"
 
   // MAIN
   longint rate_start_cycle;
@@ -759,21 +594,28 @@ module tb_ero_tx_build;
       modes[conn] = new();
       modes[conn].enable = 1;
     end
-    ready_percent = (test_name == "random" || test_name == "window_tiny") ? 70 : 100;
+    foreach (phase[conn]) phase[conn] = CONN_LIVE;
+    ready_percent = (test_name inside {"random", "window_tiny", "fence"}) ? 70 : 100;
     window_level = (test_name == "window_tiny") ? 8 : 16384;
-    credit_max = (test_name == "window_tiny") ? 8 : (test_name == "random") ? 3000 : 16384;
-    read_latency = (test_name == "random") ? 40 : 20;
-    owed_limit = (test_name == "random") ? 40000 : (test_name == "rate_resp") ? 2500 : 200000;
+    credit_max = (test_name == "window_tiny") ? 8 :
+        (test_name inside {"random", "fence"}) ? 3000 : 16384;
+    read_latency = (test_name inside {"random", "fence"}) ? 40 : 20;
+    owed_limit = (test_name inside {"random", "fence"}) ? 40000 :
+        (test_name == "rate_resp") ? 2500 : 200000;
     glb = '0;
-    glb.quantum = (test_name == "random") ? 16'd512 : 16'd16384;
-    glb.pool_cap = (test_name == "random") ? 10'd64 : 10'd128;
+    glb.quantum = (test_name inside {"random", "fence"}) ? 16'd512 : 16'd16384;
+    glb.pool_cap = (test_name inside {"random", "fence"}) ? 10'd64 : 10'd128;
+    fence = '0;
+    fences_done = !(test_name inside {"fence", "fence_intake"});
+    wr_hold = 0;
+    if (test_name == "fence_intake") glb.pool_cap = 10'(POOL_CAP_PROBE);
     cfg_valid = 1'b0;
     cfg = '0;
     errors = 0;
     cycle = 0;
     go = 0;
     credit_go = 0;
-    wr_percent = (test_name == "random") ? 80 : 100;
+    wr_percent = (test_name inside {"random", "fence"}) ? 80 : 100;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -792,13 +634,25 @@ module tb_ero_tx_build;
     @(posedge clk);
 
     if (test_name == "random") run_random(300);
+    else if (test_name == "fence") run_random(400);
+    else if (test_name == "fence_intake") run_random(0);
     else if (test_name == "window_tiny") run_random(20);
     else run_rate(test_name == "rate_data");
     for (int conn = 0; conn < CONNS; conn++) configure(conn, modes[conn]);
     go = 1;
-    credit_go = test_name == "random" || test_name == "window_tiny";
+    credit_go = test_name inside {"random", "window_tiny", "fence", "fence_intake"};
+    if (test_name == "fence") begin
+      fork
+        run_fences();
+      join_none
+    end
+    if (test_name == "fence_intake") begin
+      fork
+        run_fence_intake();
+      join_none
+    end
 
-    if (test_name != "random" && test_name != "window_tiny") begin
+    if (!(test_name inside {"random", "window_tiny", "fence", "fence_intake"})) begin
       repeat (RATE_WARM) @(posedge clk);
       credit_go = 1;
       repeat (test_name == "rate_data" ? 500 : 50) @(posedge clk);
@@ -828,7 +682,7 @@ module tb_ero_tx_build;
       end
     end
 
-    while (!(pending.size() == 0 && current == null && model.idle()) &&
+    while (!(pending.size() == 0 && current == null && model.idle() && fences_done) &&
            cycle < WATCHDOG_CYCLES) begin
       @(posedge clk);
     end
@@ -836,6 +690,21 @@ module tb_ero_tx_build;
     repeat (50) @(posedge clk);
     model.final_check();
     errors += model.errors;
+    if (test_name inside {"fence", "fence_intake"}) begin
+      for (int conn = 0; conn < CONNS; conn++) begin
+        for (int which = 0; which <= int'(epoch[conn]); which++) begin
+          check_answers(conn, which, which < int'(epoch[conn]), 1'b0);
+        end
+      end
+      if (build_acks != drops_sent)
+        fail($sformatf("%0d builder acknowledges for %0d drops", build_acks, drops_sent));
+      // Every landing cell, read tag and job slot is back once the traffic has drained.
+      if (u_build.u_read.busy_r != '0) fail("read tags still busy at the end");
+      if (int'(u_build.u_read.u_free.count_r) != CELLS)
+        fail($sformatf(
+             "%0d of %0d landing cells free at the end", u_build.u_read.u_free.count_r, CELLS));
+      if (u_build.u_jobs.valid_r != '0) fail("job slots still taken at the end");
+    end
     if (errors == 0) begin
       $display("PASS tb_ero_tx_build: %s, %0d bytes in %0d beats, %0d notices", test_name,
                sent_bytes, sent_beats, notices_seen);

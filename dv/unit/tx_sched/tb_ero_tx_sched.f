@@ -5,6 +5,8 @@ rtl/ero_tx_sched_list.sv
 rtl/ero_tx_sched_join.sv
 rtl/ero_tx_sched_sums.sv
 rtl/ero_tx_sched_decide.sv
+rtl/ero_tx_sched_events.sv
+rtl/ero_tx_sched_flags.sv
 rtl/ero_tx_sched.sv
 dv/unit/tx_sched/tb_ero_tx_sched_pkg.sv
 dv/unit/tx_sched/tb_ero_tx_sched.sv

@@ -8,6 +8,8 @@ module tb_ero_tx_sched;
 
   localparam int FAIR_CONNS = CONNS < 32 ? CONNS : 32;
   localparam int RANDOM_CONNS = CONNS < 48 ? CONNS : 48;
+  localparam int FENCE_CONNS = CONNS < 12 ? CONNS : 12;
+  localparam int FENCE_CYCLES = 40_000;
   localparam int FAIR_CYCLES = 100_000;
   localparam int WARM_CYCLES = 5_000;
   localparam int RANDOM_CYCLES = 60_000;
@@ -41,6 +43,8 @@ module tb_ero_tx_sched;
   logic [CONN_ID_W-1:0] done_conn;
   logic [15:0] done_max;
   logic [15:0] done_used;
+  fence_cmd_t fence;
+  logic fence_ack;
   logic init_done;
 
   initial begin
@@ -75,8 +79,8 @@ module tb_ero_tx_sched;
       .i_done_conn  (done_conn),
       .i_done_max   (done_max),
       .i_done_used  (done_used),
-      .i_fence       ('0),
-      .o_fence_ack   (),
+      .i_fence      (fence),
+      .o_fence_ack  (fence_ack),
       .o_init_done  (init_done)
   );
 
@@ -105,6 +109,7 @@ module tb_ero_tx_sched;
     int unsigned done_c;
     int unsigned done_m;
     int unsigned done_u;
+    fence_cmd_t fence_d;
     logic [159:0] junk;
     junk = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     cycle <= cycle + 1;
@@ -114,7 +119,9 @@ module tb_ero_tx_sched;
     end
     if (running && rst_n && init_done) begin
       env.step(job_valid, int'(job_conn), int'(job_bytes), txcr_ready, cfg_v, cfg_d, work_v, work_c,
-               idle_v, idle_c, block_v, block_c, block_d, done_v, done_c, done_m, done_u);
+               idle_v, idle_c, block_v, block_c, block_d, done_v, done_c, done_m, done_u,
+               fence_ack === 1'b1, fence_d);
+      fence       <= fence_d;
       cfg_valid   <= cfg_v;
       cfg         <= cfg_d;
       work_valid  <= work_v;
@@ -144,10 +151,15 @@ module tb_ero_tx_sched;
       job_ready   <= 1'($urandom());
       txcr_valid  <= 1'b0;
       txcr        <= credit_t'(junk[$bits(credit_t)-1:0]);
+      fence_d = fence_cmd_t'(junk[$bits(fence_cmd_t)-1:0]);
+      fence_d.valid = 1'b0;
+      fence <= fence_d;
     end
     if (rst_n && !init_done && txcr_ready !== 1'b0) env.fail("credit ready during the sweep");
     if (rst_n && job_valid !== 1'b0 && !init_done) env.fail("job during the sweep");
-    if (rst_n && init_done && $isunknown({job_valid, txcr_ready})) begin
+    if (rst_n && init_done && !running && fence_ack === 1'b1)
+      env.fail("fence acknowledge when idle");
+    if (rst_n && init_done && $isunknown({job_valid, txcr_ready, fence_ack})) begin
       env.fail("unknown output after reset");
     end
   end
@@ -246,6 +258,146 @@ module tb_ero_tx_sched;
     end
   endtask
 
+  // Fencing: a connection marked while backlogged among others takes no job after its mark, the
+  // others share the link by their weights, credit of a fenced or disabled connection is dropped,
+  // each window drop is acknowledged once, and an enable after the fence starts with no window.
+  real fence_error;
+  longint fence_bytes;
+
+  task automatic wait_drop_ack(int unsigned index);
+    int unsigned acks_before;
+    acks_before = env.acks;
+    while (env.drop_open) @(posedge clk);
+    if (env.acks == acks_before) env.fail($sformatf("window drop of %0d not acknowledged", index));
+  endtask
+
+  task automatic wait_quiet(int unsigned index);
+    for (int count = 0; count < 5000; count++) begin
+      if (env.conn[index].in_flight == 0 && env.conn[index].credit_pending == 0 &&
+          env.cfgs.size() == 0 && env.fences.size() == 0) begin
+        break;
+      end
+      @(posedge clk);
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic phase_fence();
+    int unsigned weights[3] = '{1, 2, 4};
+    int unsigned weight_sum;
+    int unsigned first;  // marked and dropped at once, while backlogged
+    int unsigned second;  // dropped after its jobs are done
+    longint jobs_before;
+    longint taken_first;
+    longint taken_second;
+    do_reset(3);
+    env.ready_percent = 100;
+    env.done_latency_max = 40;
+    env.reopen_min = 20;
+    env.reopen_max = 200;
+    env.link_limited = 1'b1;
+    env.work_percent = 0;
+    env.repeat_percent = 5;
+    env.quantum = 512;
+    for (int index = 0; index < FENCE_CONNS; index++) begin
+      env.enable(index, weights[index%3], 1448, 65536, ENDLESS);
+      env.conn[index].block_cap = FENCE_CONNS >= 12 ? 16 : TABLE_JOBS;
+    end
+    first   = FENCE_CONNS - 1;
+    second  = 0;
+    running = 1'b1;
+    wait_cycles(WARM_CYCLES);
+
+    // Mark and drop at once, with jobs of the connection still out
+    if (env.conn[first].in_flight == 0) env.fail("fenced connection not backlogged at its mark");
+    env.fence(first, FS_MARK);
+    env.fence(first, FS_TXDROP);
+    wait_cycles(2);
+    wait_drop_ack(first);
+    env.grant(first, 50_000, env.cycle);
+    wait_cycles(WARM_CYCLES);
+
+    // The others share the link by their weights.
+    weight_sum = 0;
+    for (int index = 0; index < FENCE_CONNS; index++) begin
+      if (index != first) weight_sum += env.conn[index].weight;
+      env.conn[index].sent_bytes = 0;
+    end
+    env.measure_bytes = 0;
+    env.measuring = 1'b1;
+    wait_cycles(FENCE_CYCLES);
+    env.measuring = 1'b0;
+    fence_error   = 0.0;
+    fence_bytes   = env.measure_bytes;
+    for (int index = 0; index < FENCE_CONNS; index++) begin
+      real error;
+      if (index == first) continue;
+      error = share_model::error(env.conn[index].sent_bytes, env.conn[index].weight, weight_sum,
+                                 env.measure_bytes);
+      if (error > fence_error) fence_error = error;
+    end
+    if (FENCE_CONNS > 2 && fence_error > FAIR_LIMIT) begin
+      env.fail($sformatf("fairness error %0.3f%% after a mark", 100.0 * fence_error));
+    end
+    if (env.conn[first].sent_bytes != 0) env.fail("bytes of the fenced connection sent");
+    if (real'(fence_bytes) < 0.9 * 64.0 * real'(FENCE_CYCLES)) begin
+      env.fail($sformatf("only %0d bytes in %0d cycles after a mark", fence_bytes, FENCE_CYCLES));
+    end
+
+    // Mark, credit while fenced, drop once the jobs are done, credit after the drop
+    env.fence(second, FS_MARK);
+    wait_cycles(4);
+    env.grant(second, 30_000, env.cycle);
+    wait_quiet(second);
+    env.fence(second, FS_TXDROP);
+    wait_cycles(2);
+    wait_drop_ack(second);
+    env.grant(second, 20_000, env.cycle);
+    wait_quiet(second);
+
+    // Disable both, credit while disabled, and enable again with no window
+    env.disable_conn(first);
+    env.disable_conn(second);
+    wait_quiet(first);
+    env.grant(first, 40_000, env.cycle);
+    env.grant(second, 40_000, env.cycle);
+    wait_quiet(first);
+    wait_quiet(second);
+    env.enable(first, 4, 1448, 0, ENDLESS);
+    env.enable(second, 1, 536, 0, ENDLESS);
+    taken_first  = env.conn[first].taken_bytes;
+    taken_second = env.conn[second].taken_bytes;
+    jobs_before  = env.conn[first].jobs + env.conn[second].jobs;
+    wait_cycles(3000);
+    if (env.conn[first].jobs + env.conn[second].jobs != jobs_before) begin
+      env.fail("job after an enable with no window");
+    end
+
+    // New credit is used exactly, with the peer's returns held back.
+    env.conn[first].paused_until  = env.cycle + 1_000_000;
+    env.conn[second].paused_until = env.cycle + 1_000_000;
+    env.grant(first, 5000, env.cycle);
+    env.grant(second, 3000, env.cycle);
+    wait_cycles(4000);
+    if (env.conn[first].taken_bytes - taken_first != 5000 ||
+        env.conn[second].taken_bytes - taken_second != 3000) begin
+      env.fail($sformatf(
+               "after the fence %0d and %0d bytes taken for 5000 and 3000 of credit",
+               env.conn[first].taken_bytes - taken_first,
+               env.conn[second].taken_bytes - taken_second
+               ));
+    end
+    env.conn[first].paused_until  = env.cycle;
+    env.conn[second].paused_until = env.cycle;
+    if (env.marks != 2 || env.drops != 2 || env.acks != 2) begin
+      env.fail($sformatf("%0d marks, %0d drops, %0d acknowledges", env.marks, env.drops, env.acks));
+    end
+  endtask
+
+  bit drop_planned;
+  int unsigned drop_index;
+  longint drop_due;
+
   // Random traffic with zero windows, blocking, idle and work, mode changes, disables and
   // resets in mid-traffic.
   int unsigned random_quantum;
@@ -282,6 +434,7 @@ module tb_ero_tx_sched;
   task automatic phase_random();
     int reset_at[2];
     do_reset(2);
+    drop_planned = 1'b0;
     random_setup();
     running = 1'b1;
     // The first cycle after the sweep already carries events.
@@ -292,6 +445,7 @@ module tb_ero_tx_sched;
       @(posedge clk);
       if (step == reset_at[0] || step == reset_at[1]) begin
         do_reset($urandom_range(4, 1));
+        drop_planned = 1'b0;
         resets++;
         random_setup();
         running = 1'b1;
@@ -303,6 +457,10 @@ module tb_ero_tx_sched;
 
   task automatic random_events();
     int unsigned index;
+    if (drop_planned && env.cycle >= drop_due && !env.drop_open && env.fences.size() == 0) begin
+      if (env.conn[drop_index].fenced) env.fence(drop_index, FS_TXDROP);
+      drop_planned = 1'b0;
+    end
     if (env.active.size() == 0) return;
     index = env.active[$urandom_range(env.active.size()-1)];
     case ($urandom_range(
@@ -329,6 +487,16 @@ module tb_ero_tx_sched;
       11: begin
         env.conn[index].block_cap = $urandom_range(8, 1);
       end
+      12: begin
+        // A fence, its window drop some cycles later
+        if (env.conn[index].enabled && !env.conn[index].fenced && !drop_planned &&
+            env.cfgs.size() == 0) begin
+          env.fence(index, FS_MARK);
+          drop_planned = 1'b1;
+          drop_index = index;
+          drop_due = env.cycle + longint'($urandom_range(400, 1));
+        end
+      end
       default: ;
     endcase
   endtask
@@ -343,17 +511,22 @@ module tb_ero_tx_sched;
     glb.quantum = 16'd512;
     phase_rate();
     phase_fair();
+    phase_fence();
     phase_random();
     running = 1'b0;
     wait_cycles(10);
-    if (env.errors == 0 && env.total_jobs > 0) begin
-      $display("PASS tb_ero_tx_sched: %s, %s, %s",
+    if (env.errors == 0 && env.total_jobs > 0 && env.marks > 2) begin
+      $display("PASS tb_ero_tx_sched: %s, %s, %s, %s",
                $sformatf("conns %0d, fairness error %0.3f%% over %0d cycles (%0d bytes)", CONNS,
                          100.0 * fair_error, FAIR_CYCLES, fair_bytes),
                $sformatf("%0.3f jobs a cycle at 128 bytes, %0d jobs, %0d bytes", rate,
                          env.total_jobs, env.total_bytes),
                $sformatf("longest wait %0d jobs of others (bound %0d), %0d late jobs, %0d resets",
-                         longest_wait(), env.wait_bound_max, env.lag_jobs, resets));
+                         longest_wait(), env.wait_bound_max, env.lag_jobs, resets),
+               $sformatf(
+                   "%0d marks, %0d drops, %0d acknowledges (longest %0d cycles), %0d %s %0.3f%%",
+                   env.marks, env.drops, env.acks, env.drop_wait_max, env.fence_lag_jobs,
+                   "jobs within the mark's lag, fairness error after a mark", 100.0 * fence_error));
     end else begin
       $display("FAIL tb_ero_tx_sched: %s",
                $sformatf(

@@ -7,6 +7,8 @@ package tb_ero_tx_sched_pkg;
   localparam longint MIN_JOB = 64;
   localparam longint EVENT_LAG = 3;  // cycles in which a job decided before an event may still show
   localparam longint MODE_LAG = 5;  // the same for the MSS of a mode write
+  localparam longint FENCE_LAG = 2;  // a job shown this many cycles after a mark is still allowed
+  localparam longint DROP_LIMIT = 20_000;  // cycles from a window drop to its acknowledge
   localparam longint ENDLESS = 64'd1 << 40;
 
   // SHARE MODEL
@@ -65,6 +67,10 @@ package tb_ero_tx_sched_pkg;
     bit waiting;
     longint wait_start;  // jobs of all connections when it became ready
     longint wait_max;
+    bit fenced;  // from the mark to the next enable
+    bit dropped;  // its window drop was acknowledged
+    longint mark_at;
+    longint taken_bytes;  // bytes of the jobs taken for it while enabled and not fenced
   endclass
 
   class credit_item;
@@ -122,6 +128,17 @@ package tb_ero_tx_sched_pkg;
     int unsigned lag_jobs;  // jobs taken within EVENT_LAG of an event that forbids them
     longint wait_bound_max;
 
+    // Fence bus
+    fence_cmd_t fences[$];
+    bit drop_open;  // a window drop waits for its acknowledge
+    int unsigned drop_conn;
+    longint drop_at;
+    int unsigned marks;
+    int unsigned drops;
+    int unsigned acks;
+    longint drop_wait_max;
+    int unsigned fence_lag_jobs;  // jobs shown within FENCE_LAG of their connection's mark
+
     function new(int unsigned conns);
       this.conns = conns;
       conn = new[conns];
@@ -159,7 +176,12 @@ package tb_ero_tx_sched_pkg;
         state.idle_at = -1000;
         state.mss_changed_at = -1000;
         state.block_cap = 1000;
+        state.fenced = 1'b0;
+        state.dropped = 1'b0;
+        state.mark_at = -1000;
       end
+      fences.delete();
+      drop_open = 1'b0;
       active.delete();
       link.delete();
       credits.delete();
@@ -183,7 +205,9 @@ package tb_ero_tx_sched_pkg;
       if (!state.active) active.push_back(index);
       state.active  = 1'b1;
       state.backlog = backlog;
-      if (first_credit > 0) grant(index, first_credit, cycle);
+      // The first credit goes out with the enable, not ahead of it: credit taken before the
+      // enable would be dropped.
+      if (first_credit > 0) grant(index, first_credit, cycle + longint'(cfgs.size()) - 1);
     endfunction
 
     function void change(int unsigned index, int unsigned weight, int unsigned mss);
@@ -220,7 +244,13 @@ package tb_ero_tx_sched_pkg;
         state.waiting = 1'b0;
       end else begin
         if (!state.enabled) begin
+          // The enable starts the connection without work, unblocked and without a fence, so the
+          // builder's next work and block events count.
           state.mss_before = item.mss;
+          state.fenced = 1'b0;
+          state.dropped = 1'b0;
+          state.work_sent = 1'b0;
+          state.blocked_sent = 1'b0;
         end else begin
           state.mss_before = state.mss > item.mss ? state.mss : item.mss;
           state.mss_changed_at = cycle;
@@ -231,16 +261,63 @@ package tb_ero_tx_sched_pkg;
       end
     endfunction
 
+    // FENCE
+    // A mark stops the connection's jobs; a window drop zeroes its window once acknowledged.
+    function void fence(int unsigned index, fence_step_e step);
+      fence_cmd_t command;
+      command.valid = 1'b1;
+      command.step  = step;
+      command.conn  = CONN_ID_W'(index);
+      fences.push_back(command);
+    endfunction
+
+    function void apply_fence(fence_cmd_t command);
+      conn_model state = conn[command.conn];
+      case (command.step)
+        FS_MARK: begin
+          marks++;
+          state.fenced  = 1'b1;
+          state.mark_at = cycle;
+          state.waiting = 1'b0;
+        end
+        FS_TXDROP: begin
+          if (drop_open) fail("window drop while another waits");
+          drops++;
+          drop_open = 1'b1;
+          drop_conn = int'(command.conn);
+          drop_at   = cycle;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void take_ack();
+      conn_model state;
+      acks++;
+      if (!drop_open) begin
+        fail("fence acknowledge without a window drop");
+        return;
+      end
+      drop_open = 1'b0;
+      if (cycle - drop_at > drop_wait_max) drop_wait_max = cycle - drop_at;
+      state = conn[drop_conn];
+      state.dropped = 1'b1;
+      state.window = 0;
+      state.reserved = 0;
+    endfunction
+
+    // A fenced connection is disabled only after its fence has completed.
     function bit can_disable(int unsigned index);
       conn_model state = conn[index];
-      return state.enabled && state.in_flight == 0 && state.dones.size() == 0 &&
+      return state.enabled && !(state.fenced && !state.dropped) && state.in_flight == 0 && state.dones.size() == 0 &&
           state.credit_pending == 0 && cycle - state.credit_last > 16 && cfgs.size() == 0;
     endfunction
 
     function bit can_enable(int unsigned index);
       conn_model state = conn[index];
       return !state.enabled && state.in_flight == 0 && state.dones.size() == 0 &&
-          cycle - state.disabled_at > 16 && cfgs.size() == 0;
+          cycle - state.disabled_at > 16 && cfgs.size() == 0 && state.credit_pending == 0 &&
+          cycle - state.credit_last > 16;
     endfunction
 
     function void grant(int unsigned index, longint bytes, longint due);
@@ -272,7 +349,7 @@ package tb_ero_tx_sched_pkg;
         int unsigned other;
         int unsigned mss;
         other = active[position];
-        if (!conn[other].enabled) continue;
+        if (!conn[other].enabled || conn[other].fenced) continue;
         mss = conn[other].mss < conn[other].mss_before ? conn[other].mss : conn[other].mss_before;
         if (mss == 0) mss = 1;
         bound += 2 * ((longint'(quantum_of(other)) + MIN_JOB - 1) / longint'(mss) + 1);
@@ -287,7 +364,8 @@ package tb_ero_tx_sched_pkg;
                        output int unsigned out_idle_conn, output bit out_block_valid,
                        output int unsigned out_block_conn, output bit out_block,
                        output bit out_done_valid, output int unsigned out_done_conn,
-                       output int unsigned out_done_max, output int unsigned out_done_used);
+                       output int unsigned out_done_max, output int unsigned out_done_used,
+                       input bit fence_ack, output fence_cmd_t out_fence);
       out_cfg_valid = 1'b0;
       out_cfg = '0;
       out_work_valid = 1'b0;
@@ -301,14 +379,24 @@ package tb_ero_tx_sched_pkg;
       out_done_conn = 0;
       out_done_max = 0;
       out_done_used = 0;
+      out_fence = '0;
 
-      // Transfers at this edge
+      // Transfers at this edge. Credit of a connection that is disabled or fenced is dropped.
       if (txcr_valid && txcr_ready) begin
         conn_model  state = conn[txcr.conn];
         credit_item item = credits.pop_front();
         state.credit_pending -= longint'(item.bytes);
         state.credit_last = cycle;
-        state.window += longint'(txcr.bytes);
+        if (state.enabled && !state.fenced) state.window += longint'(txcr.bytes);
+      end
+      if (fence_ack) take_ack();
+      if (drop_open && cycle - drop_at > DROP_LIMIT) begin
+        fail($sformatf(
+             "no acknowledge %0d cycles after the window drop of connection %0d",
+             DROP_LIMIT,
+             drop_conn
+             ));
+        drop_open = 1'b0;
       end
       if (job_valid && !job_seen) shown_at = cycle;
       job_seen = job_valid && !job_ready;
@@ -359,7 +447,7 @@ package tb_ero_tx_sched_pkg;
       if (!out_work_valid && $urandom_range(99) < repeat_percent) begin
         int unsigned index;
         index = active.size() == 0 ? 0 : active[$urandom_range(active.size()-1)];
-        if (conn[index].enabled && conn[index].work_sent) begin
+        if (conn[index].enabled && (conn[index].work_sent || conn[index].fenced)) begin
           out_work_valid = 1'b1;
           out_work_conn  = index;
         end
@@ -388,6 +476,11 @@ package tb_ero_tx_sched_pkg;
           if (want) state.blocked_at = cycle;
           break;
         end
+      end
+
+      if (fences.size() != 0) begin
+        out_fence = fences.pop_front();
+        apply_fence(out_fence);
       end
 
       if (cfgs.size() != 0) begin
@@ -422,7 +515,18 @@ package tb_ero_tx_sched_pkg;
       item.conn = index;
       item.max  = bytes;
       if (bytes == 0) fail($sformatf("empty job for connection %0d", index));
-      if (!state.enabled) begin
+      if (state.fenced) begin
+        // Decided before the mark took effect
+        if (shown_at - state.mark_at > FENCE_LAG) begin
+          fail($sformatf(
+               "job for connection %0d %0d cycles after its mark", index, shown_at - state.mark_at
+               ));
+        end
+        fence_lag_jobs++;
+        state.stale_jobs++;
+        item.stale = 1'b1;
+        item.used  = 0;
+      end else if (!state.enabled) begin
         // Decided before the disable took effect
         if (shown_at - state.disabled_at > EVENT_LAG || state.stale_jobs != 0) begin
           fail($sformatf("job for disabled connection %0d", index));
@@ -453,6 +557,7 @@ package tb_ero_tx_sched_pkg;
                state.window
                ));
         end
+        state.taken_bytes += longint'(bytes);
         item.used = state.backlog > longint'(bytes) ? bytes : int'(state.backlog);
         state.backlog -= longint'(item.used);
         if (state.waiting) begin
@@ -502,6 +607,8 @@ package tb_ero_tx_sched_pkg;
         state.stale_jobs--;
         return;
       end
+      // The window of a fenced connection is dropped, and its peer returns nothing.
+      if (state.fenced) return;
       state.reserved -= longint'(item.max);
       state.window -= longint'(item.used);
       // The peer's acknowledgement opens the window again, unless it is paused.
@@ -532,7 +639,7 @@ package tb_ero_tx_sched_pkg;
           grant(index, state.paused_credit, cycle);
           state.paused_credit = 0;
         end
-        ready = state.enabled && state.work_sent && !state.blocked_sent &&
+        ready = state.enabled && !state.fenced && state.work_sent && !state.blocked_sent &&
             state.window > state.reserved && state.backlog > 0;
         if (!ready) begin
           state.waiting = 1'b0;
