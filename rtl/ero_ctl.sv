@@ -1,11 +1,13 @@
 // Register block, mode table and configuration bus.
 module ero_ctl
   import ero_pkg::*;
+  import ero_ctl_pkg::*;
 #(
     parameter int CONNS = 1024,
     parameter int CONTEXTS = 4096,
     parameter int RXBUF_BYTES = 262144,
     parameter int ERR_SOURCES = 3,
+    parameter int DIGEST_SOURCE = 1,  // the only error port that reports digest errors
     localparam int CONN_W = $clog2(CONNS)
 ) (
     input logic i_clk,
@@ -59,79 +61,34 @@ module ero_ctl
     output logic o_irq
 );
 
-  // REGISTER MAP
-  localparam logic [15:0] A_ID = 16'h000;
-  localparam logic [15:0] A_PARAMS = 16'h004;
-  localparam logic [15:0] A_STATUS = 16'h008;
-  localparam logic [15:0] A_WR_CAP = 16'h010;
-  localparam logic [15:0] A_BURST_MIN = 16'h014;
-  localparam logic [15:0] A_QUANTUM = 16'h018;
-  localparam logic [15:0] A_POOL_CAP = 16'h01C;
-  localparam logic [15:0] A_HOLD_CAP = 16'h020;
-  localparam logic [15:0] A_MODE_CONN = 16'h100;
-  localparam logic [15:0] A_MODE_CTRL = 16'h104;
-  localparam logic [15:0] A_MODE_MAXH2C = 16'h108;
-  localparam logic [15:0] A_MODE_ICD = 16'h10C;
-  localparam logic [15:0] A_MODE_MSS = 16'h110;
-  localparam logic [15:0] A_MODE_G = 16'h114;
-  localparam logic [15:0] A_MODE_K = 16'h118;
-  localparam logic [15:0] A_MODE_CMD = 16'h11C;
-  localparam logic [15:0] A_GUAR_FREE = 16'h120;
-  localparam logic [15:0] A_ERR_STATUS = 16'h180;
-  localparam logic [15:0] A_ERR_HEAD = 16'h184;
-  localparam logic [15:0] A_ERR_TAG = 16'h188;
-  localparam logic [15:0] A_ERR_POP = 16'h18C;
-  localparam logic [15:0] A_ERR_OVERFLOW = 16'h190;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h1C0;
-  localparam logic [15:0] A_IRQ_ENABLE = 16'h1C4;
-  localparam logic [15:0] A_EXQ_STATUS = 16'h200;
-  localparam logic [15:0] A_EXQ_POP = 16'h204;
-  localparam logic [15:0] A_EXQ_DATA = 16'h400;  // 64 words, up to 0x4FC
-
-  localparam logic [31:0] ID_VALUE = 32'h4552_4F31;
-  localparam int MODE_W = $bits(mode_t);
-  localparam logic [CREDIT_W-1:0] GUAR_LIMIT = CREDIT_W'(RXBUF_BYTES - 2 * CELL_BYTES * CONNS);
-  localparam logic [CREDIT_W-1:0] GUAR_MIN = CREDIT_W'(2 * CELL_BYTES);
-  localparam logic [23:0] MAXH2C_MIN = 24'd4096;  // least MAXH2CDATA the transport binding allows
-
-  typedef enum logic [3:0] {
-    REFUSE_NONE    = 4'd0,
-    REFUSE_LOCKED  = 4'd1,  // role, G or K changed while enabled
-    REFUSE_SHARE   = 4'd2,  // G below two cells, or G or K not whole cells
-    REFUSE_GUAR    = 4'd3,  // not enough of the buffer left for G
-    REFUSE_ALIGN   = 4'd4,  // alignment code not supported
-    REFUSE_SCHED   = 4'd5,  // weight zero or MSS too small
-    REFUSE_DISABLE = 4'd6,  // disabling needs a completed fence
-    REFUSE_MAXH2C  = 4'd7   // maximum H2C data size under 4 KiB or not whole dwords
-  } refuse_e;
-
-  typedef enum logic [2:0] {
-    MODE_INIT,
-    MODE_IDLE,
-    MODE_READ,
-    MODE_CHECK,
-    MODE_APPLY
-  } mode_state_e;
+  localparam int FAULT_COUNT_W = $clog2(CONNS + 1);
+  localparam int IRQ_BITS = 3;
 
   logic init_seen_r;  // low in the first cycle after reset, so no access is taken then
-  mode_state_e mode_state_r;
 
   // AXI4-LITE HANDSHAKE
   // One write and one read at a time. A write's response waits until a mode command it starts has
-  // finished, so firmware sees the command's result on the next read.
+  // finished, so firmware sees the command's result on the next read, and a FENCE write's response
+  // waits until its mark is on the fence bus.
   logic write_take;
   logic read_take;
   logic bvalid_r;
   logic rvalid_r;
   logic [31:0] rdata_r;
-  logic write_hold_r;
+  logic mode_hold;
+  logic mode_busy;
+  logic fence_hold_r;
+  logic read_wait_r;  // a read whose data comes from a RAM
   logic [15:0] waddr;
   logic [31:0] wdata;
+  logic [15:0] raddr;
 
-  assign write_take = i_axil_awvalid && i_axil_wvalid && !bvalid_r && !write_hold_r && init_seen_r &&
-      !({i_axil_awaddr[15:2], 2'b00} == A_MODE_CMD && mode_state_r != MODE_IDLE);
-  assign read_take = i_axil_arvalid && !rvalid_r && init_seen_r;
+  assign write_take = i_axil_awvalid && i_axil_wvalid && !bvalid_r && !mode_hold &&
+      !fence_hold_r && init_seen_r && !(waddr == A_MODE_CMD && mode_busy);
+  assign read_take = i_axil_arvalid && !rvalid_r && !read_wait_r && init_seen_r &&
+      !(raddr == A_DIGEST_ERRS && !o_init_done);
   assign waddr = {i_axil_awaddr[15:2], 2'b00};
+  assign raddr = {i_axil_araddr[15:2], 2'b00};
   assign wdata = {
     {8{i_axil_wstrb[3]}}, {8{i_axil_wstrb[2]}}, {8{i_axil_wstrb[1]}}, {8{i_axil_wstrb[0]}}
   } & i_axil_wdata;
@@ -149,215 +106,181 @@ module ero_ctl
   logic unused_address_bits;
   assign unused_address_bits = ^{i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
-
   // GLOBAL REGISTERS
   glb_cfg_t glb_r;
-  logic [31:0] irq_enable_r;
+  logic [IRQ_BITS-1:0] irq_enable_r;
 
-  // MODE STAGING AND TABLE
-  mode_t stage_r;
-  logic [CONN_W-1:0] mode_conn_r;
-  logic mode_commit_r;  // the running command is a commit, else a load
-  logic mode_refused_r;
-  refuse_e mode_reason_r;
-  refuse_e check_reason;
-  mode_t old_entry;
-  logic [CREDIT_W-1:0] guar_free_r;
-  logic [CONN_W-1:0] sweep_conn_r;
-  logic mode_ram_en;
-  logic mode_ram_we;
-  logic [CONN_W-1:0] mode_ram_addr;
-  logic [MODE_W-1:0] mode_ram_wdata;
-  logic [MODE_W-1:0] mode_ram_rdata;
-  logic cfg_valid_r;
-  cfg_wr_t cfg_r;
-  logic mode_busy;
-  logic [CONN_ID_W-1:0] mode_conn_id;
+  // MODE TABLE
+  mode_t stage;
+  logic [CONN_W-1:0] mode_conn;
+  logic mode_swept;
+  logic mode_refused;
+  refuse_e mode_reason;
+  logic [CREDIT_W-1:0] guar_free;
+  logic mode_done;
+  logic cfg_enabling;
+  logic status_enabled;
+  logic status_fencing;
+  logic status_fenced;
+  logic status_closed;
+  logic status_reported;
 
-  always_comb begin
-    mode_conn_id = '0;
-    mode_conn_id[CONN_W-1:0] = mode_conn_r;
-  end
-
-  assign mode_busy = mode_state_r != MODE_IDLE;
-  assign old_entry = mode_t'(mode_ram_rdata);
-
-  ero_ram_sp #(
-      .DEPTH(CONNS),
-      .WIDTH(MODE_W)
-  ) u_mode_ram (
-      .i_clk  (i_clk),
-      .i_en   (mode_ram_en),
-      .i_we   (mode_ram_we),
-      .i_addr (mode_ram_addr),
-      .i_wdata(mode_ram_wdata),
-      .o_rdata(mode_ram_rdata)
+  ero_ctl_mode #(
+      .CONNS      (CONNS),
+      .RXBUF_BYTES(RXBUF_BYTES)
+  ) u_mode (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (write_take),
+      .i_write_addr     (waddr),
+      .i_write_data     (wdata),
+      .i_status_fencing (status_fencing),
+      .i_status_fenced  (status_fenced),
+      .i_status_closed  (status_closed),
+      .i_status_reported(status_reported),
+      .o_stage          (stage),
+      .o_conn           (mode_conn),
+      .o_busy           (mode_busy),
+      .o_swept          (mode_swept),
+      .o_refused        (mode_refused),
+      .o_reason         (mode_reason),
+      .o_guar_free      (guar_free),
+      .o_hold           (mode_hold),
+      .o_done           (mode_done),
+      .o_cfg_valid      (o_cfg_valid),
+      .o_cfg_enabling   (cfg_enabling),
+      .o_cfg            (o_cfg)
   );
 
-  always_comb begin
-    mode_ram_en = 1'b0;
-    mode_ram_we = 1'b0;
-    mode_ram_addr = mode_conn_r;
-    mode_ram_wdata = stage_r;
-    case (mode_state_r)
-      MODE_INIT: begin
-        mode_ram_en = 1'b1;
-        mode_ram_we = 1'b1;
-        mode_ram_addr = sweep_conn_r;
-        mode_ram_wdata = '0;
-      end
-      MODE_READ: mode_ram_en = 1'b1;
-      MODE_APPLY: begin
-        mode_ram_en = mode_commit_r && check_reason == REFUSE_NONE;
-        mode_ram_we = mode_commit_r && check_reason == REFUSE_NONE;
-      end
-      default:   ;
-    endcase
-  end
-
-  function automatic logic pda_supported(input logic [4:0] code);
-    return code == 5'd0 || code == 5'd1 || code == 5'd3 || code == 5'd7 || code == 5'd15 ||
-        code == 5'd31;
-  endfunction
-
-  // COMMIT CHECKS
-  // Registered in MODE_CHECK so the comparisons and the subtraction sit in a cycle of their own.
-  refuse_e check_reason_r;
-  logic enabling_r;
-
-  always_comb begin
-    check_reason = REFUSE_NONE;
-    if (old_entry.enable && (stage_r.role != old_entry.role || stage_r.guar != old_entry.guar ||
-                             stage_r.cap != old_entry.cap)) begin
-      check_reason = REFUSE_LOCKED;
-    end else if (old_entry.enable && !stage_r.enable) begin
-      check_reason = REFUSE_DISABLE;
-    end else if (stage_r.guar < GUAR_MIN || stage_r.guar[5:0] != '0 || stage_r.cap[5:0] != '0) begin
-      check_reason = REFUSE_SHARE;
-    end else if (!old_entry.enable && stage_r.enable && guar_free_r < stage_r.guar) begin
-      check_reason = REFUSE_GUAR;
-    end else if (!pda_supported(stage_r.rx_pda) || !pda_supported(stage_r.tx_pda)) begin
-      check_reason = REFUSE_ALIGN;
-    end else if (stage_r.weight == '0 || stage_r.mss < 16'd128) begin
-      check_reason = REFUSE_SCHED;
-    end else if (stage_r.maxh2c < MAXH2C_MIN || stage_r.maxh2c[1:0] != '0) begin
-      check_reason = REFUSE_MAXH2C;
-    end
-    if (mode_state_r == MODE_APPLY) begin
-      check_reason = check_reason_r;
-    end
-  end
-
+  // GLOBAL REGISTER WRITES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_state_r <= MODE_INIT;
-      sweep_conn_r <= '0;
-      mode_commit_r <= 1'b0;
-      mode_refused_r <= 1'b0;
-      mode_reason_r <= REFUSE_NONE;
-      check_reason_r <= REFUSE_NONE;
-      enabling_r <= 1'b0;
-      guar_free_r <= GUAR_LIMIT;
-      cfg_valid_r <= 1'b0;
-      cfg_r <= '0;
-      write_hold_r <= 1'b0;
-    end else begin
-      cfg_valid_r <= 1'b0;
-      case (mode_state_r)
-        MODE_INIT: begin
-          sweep_conn_r <= sweep_conn_r + 1'b1;
-          if (sweep_conn_r == CONN_W'(CONNS - 1)) begin
-            mode_state_r <= MODE_IDLE;
-          end
-        end
-        MODE_IDLE: begin
-          if (write_take && waddr == A_MODE_CMD && (wdata[1:0] == 2'd1 || wdata[1:0] == 2'd2)) begin
-            mode_commit_r <= wdata[1:0] == 2'd1;
-            mode_state_r  <= MODE_READ;
-            write_hold_r  <= 1'b1;
-          end
-        end
-        MODE_READ: mode_state_r <= MODE_CHECK;
-        MODE_CHECK: begin
-          check_reason_r <= check_reason;
-          enabling_r <= !old_entry.enable && stage_r.enable;
-          mode_state_r <= MODE_APPLY;
-        end
-        MODE_APPLY: begin
-          mode_state_r <= MODE_IDLE;
-          write_hold_r <= 1'b0;
-          if (mode_commit_r) begin
-            mode_refused_r <= check_reason_r != REFUSE_NONE;
-            mode_reason_r  <= check_reason_r;
-            if (check_reason_r == REFUSE_NONE) begin
-              cfg_valid_r <= 1'b1;
-              cfg_r.conn  <= mode_conn_id;
-              cfg_r.mode  <= stage_r;
-              if (enabling_r) begin
-                guar_free_r <= guar_free_r - stage_r.guar;
-              end
-            end
-          end else begin
-            mode_refused_r <= 1'b0;
-            mode_reason_r  <= REFUSE_NONE;
-          end
-        end
-        default:   mode_state_r <= MODE_IDLE;
-      endcase
-    end
-  end
-
-  // STAGED FIELDS AND GLOBAL REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_r <= '0;
-      mode_conn_r <= '0;
       glb_r.wr_cap <= 6'd4;
       glb_r.burst_min <= 13'd512;
       glb_r.quantum <= 16'd512;
       glb_r.pool_cap <= 10'd64;
       glb_r.hold_cap <= 7'd8;
       irq_enable_r <= '0;
-    end else begin
-      if (mode_state_r == MODE_CHECK && !mode_commit_r) begin
-        stage_r <= old_entry;
-      end
-      if (write_take) begin
-        case (waddr)
-          A_WR_CAP: begin
-            if (wdata[5:0] != '0 && wdata[5:0] <= 6'd32) begin
-              glb_r.wr_cap <= wdata[5:0];
-            end
+    end else if (write_take) begin
+      case (waddr)
+        A_WR_CAP: begin
+          if (wdata[5:0] != '0 && wdata[5:0] <= 6'd32) begin
+            glb_r.wr_cap <= wdata[5:0];
           end
-          A_BURST_MIN: glb_r.burst_min <= wdata[12:0];
-          A_QUANTUM: glb_r.quantum <= wdata[15:0];
-          A_POOL_CAP: glb_r.pool_cap <= wdata[9:0];
-          A_HOLD_CAP: glb_r.hold_cap <= wdata[6:0];
-          A_MODE_CONN: mode_conn_r <= wdata[CONN_W-1:0];
-          A_MODE_CTRL: begin
-            stage_r.enable <= wdata[0];
-            stage_r.role   <= role_e'(wdata[1]);
-            stage_r.hdgst  <= wdata[2];
-            stage_r.ddgst  <= wdata[3];
-            stage_r.rx_pda <= wdata[12:8];
-            stage_r.tx_pda <= wdata[20:16];
-            stage_r.weight <= wdata[27:24];
-          end
-          A_MODE_MAXH2C: stage_r.maxh2c <= wdata[23:0];
-          A_MODE_ICD: stage_r.icd_size <= wdata[15:0];
-          A_MODE_MSS: stage_r.mss <= wdata[15:0];
-          A_MODE_G: stage_r.guar <= wdata[CREDIT_W-1:0];
-          A_MODE_K: stage_r.cap <= wdata[CREDIT_W-1:0];
-          A_IRQ_ENABLE: irq_enable_r <= wdata;
-          default: ;
-        endcase
-      end
+        end
+        A_BURST_MIN: glb_r.burst_min <= wdata[12:0];
+        A_QUANTUM: glb_r.quantum <= wdata[15:0];
+        A_POOL_CAP: glb_r.pool_cap <= wdata[9:0];
+        A_HOLD_CAP: glb_r.hold_cap <= wdata[6:0];
+        A_IRQ_ENABLE: irq_enable_r <= wdata[IRQ_BITS-1:0];
+        default: ;
+      endcase
     end
   end
 
-  assign o_cfg_valid = cfg_valid_r;
-  assign o_cfg = cfg_r;
   assign o_glb = glb_r;
+
+  // FENCING
+  logic fence_write;
+  logic fence_request_r;
+  logic [CONN_ID_W-1:0] fence_request_conn_r;
+  logic fence_done;
+  logic fault_pop_r;
+  logic [FAULT_COUNT_W-1:0] fault_count;
+  logic fault_valid;
+  logic [CONN_ID_W-1:0] fault_conn;
+  err_code_e fault_code;
+  logic exq_marked;
+
+  assign fence_write = write_take && waddr == A_FENCE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_request_r <= 1'b0;
+      fence_request_conn_r <= '0;
+      fault_pop_r <= 1'b0;
+    end else begin
+      fence_request_r <= fence_write;
+      fence_request_conn_r <= wdata[CONN_ID_W-1:0];
+      fault_pop_r <= write_take && waddr == A_FAULT_POP;
+    end
+  end
+
+  ero_ctl_fence #(
+      .CONNS  (CONNS),
+      .SOURCES(ERR_SOURCES)
+  ) u_fence (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_err_valid      (i_err_valid),
+      .i_err            (i_err),
+      .i_write_valid    (fence_request_r),
+      .i_write_conn     (fence_request_conn_r),
+      .o_write_done     (fence_done),
+      .i_commit_valid   (o_cfg_valid),
+      .i_commit_conn    (o_cfg.conn[CONN_W-1:0]),
+      .i_commit_enable  (o_cfg.mode.enable),
+      .i_close_valid    (i_close_valid),
+      .i_close_conn     (i_close_conn),
+      .i_status_conn    (mode_conn),
+      .o_status_enabled (status_enabled),
+      .o_status_fencing (status_fencing),
+      .o_status_fenced  (status_fenced),
+      .o_status_closed  (status_closed),
+      .o_status_reported(status_reported),
+      .i_fault_pop      (fault_pop_r),
+      .o_fault_count    (fault_count),
+      .o_fault_valid    (fault_valid),
+      .o_fault_conn     (fault_conn),
+      .o_fault_code     (fault_code),
+      .i_marked_conn    (i_exq_conn),
+      .o_marked         (exq_marked),
+      .o_fence          (o_fence),
+      .i_fence_ack      (i_fence_ack)
+  );
+
+  // DIGEST ERROR COUNTERS
+  logic digest_event;
+  logic count_read;
+  logic count_request_r;
+  logic [CONN_W-1:0] count_conn_r;
+  logic count_ready;
+  logic count_done;
+  logic [31:0] count_data;
+
+  assign digest_event = i_err_valid[DIGEST_SOURCE] &&
+      (i_err[DIGEST_SOURCE].code == ERR_HDGST || i_err[DIGEST_SOURCE].code == ERR_DDGST) &&
+      int'(i_err[DIGEST_SOURCE].conn) < CONNS;
+  assign count_read = read_take && raddr == A_DIGEST_ERRS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_request_r <= 1'b0;
+      count_conn_r <= '0;
+    end else if (count_read) begin
+      count_request_r <= 1'b1;
+      count_conn_r <= mode_conn;
+    end else if (count_ready) begin
+      count_request_r <= 1'b0;
+    end
+  end
+
+  ero_ctl_count #(
+      .CONNS(CONNS)
+  ) u_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event_valid(digest_event),
+      .i_event_conn (i_err[DIGEST_SOURCE].conn[CONN_W-1:0]),
+      .i_event_data (i_err[DIGEST_SOURCE].code == ERR_DDGST),
+      .i_clear_valid(cfg_enabling),
+      .i_clear_conn (o_cfg.conn[CONN_W-1:0]),
+      .i_read_valid (count_request_r),
+      .o_read_ready (count_ready),
+      .i_read_conn  (count_conn_r),
+      .o_read_done  (count_done),
+      .o_read_data  (count_data)
+  );
 
   // ERROR LOG AND EXCEPTION QUEUE
   logic log_valid;
@@ -404,6 +327,9 @@ module ero_ctl
       .i_nbytes    (i_exq_nbytes),
       .i_first     (i_exq_first),
       .i_last      (i_exq_last),
+      .i_drop_valid(o_fence.valid && o_fence.step == FS_MARK),
+      .i_drop_conn (o_fence.conn),
+      .i_discard   (exq_marked),
       .o_head_valid(exq_head_valid),
       .o_head_conn (exq_head_conn),
       .o_head_len  (exq_head_len),
@@ -415,18 +341,17 @@ module ero_ctl
   );
 
   // INTERRUPT
-  logic [31:0] irq_status;
+  logic [IRQ_BITS-1:0] irq_status;
   logic irq_r;
 
-  assign irq_status = {29'd0, log_valid, 1'b0, exq_head_valid};
+  assign irq_status = {log_valid, fault_valid, exq_head_valid};
 
   // READS
-  // Exception queue words come from a RAM, so their read data returns one cycle after the take.
+  // Exception queue words and digest error counters come from RAMs, so their data returns a cycle
+  // or more after the take. The heads of the FIFOs show zero while empty, because their RAM output
+  // is undefined then.
   logic exq_read_pending_r;
   logic [31:0] read_value;
-  logic [15:0] raddr;
-
-  assign raddr = {i_axil_araddr[15:2], 2'b00};
   assign exq_read = read_take && raddr[15:8] == A_EXQ_DATA[15:8];
   assign exq_read_word = raddr[7:2];
 
@@ -441,37 +366,54 @@ module ero_ctl
       A_QUANTUM: read_value = 32'(glb_r.quantum);
       A_POOL_CAP: read_value = 32'(glb_r.pool_cap);
       A_HOLD_CAP: read_value = 32'(glb_r.hold_cap);
-      A_MODE_CONN: read_value = 32'(mode_conn_r);
+      A_MODE_CONN: read_value = 32'(mode_conn);
       A_MODE_CTRL: begin
         read_value = {
           4'd0,
-          stage_r.weight,
+          stage.weight,
           3'd0,
-          stage_r.tx_pda,
+          stage.tx_pda,
           3'd0,
-          stage_r.rx_pda,
+          stage.rx_pda,
           4'd0,
-          stage_r.ddgst,
-          stage_r.hdgst,
-          stage_r.role,
-          stage_r.enable
+          stage.ddgst,
+          stage.hdgst,
+          stage.role,
+          stage.enable
         };
       end
-      A_MODE_MAXH2C: read_value = 32'(stage_r.maxh2c);
-      A_MODE_ICD: read_value = 32'(stage_r.icd_size);
-      A_MODE_MSS: read_value = 32'(stage_r.mss);
-      A_MODE_G: read_value = 32'(stage_r.guar);
-      A_MODE_K: read_value = 32'(stage_r.cap);
-      A_MODE_CMD: read_value = {24'd0, mode_reason_r, 2'd0, mode_refused_r, mode_busy};
-      A_GUAR_FREE: read_value = 32'(guar_free_r);
+      A_MODE_MAXH2C: read_value = 32'(stage.maxh2c);
+      A_MODE_ICD: read_value = 32'(stage.icd_size);
+      A_MODE_MSS: read_value = 32'(stage.mss);
+      A_MODE_G: read_value = 32'(stage.guar);
+      A_MODE_K: read_value = 32'(stage.cap);
+      A_MODE_CMD: read_value = {24'd0, mode_reason, 2'd0, mode_refused, mode_busy};
+      A_GUAR_FREE: read_value = 32'(guar_free);
+      A_CONN_STATUS: begin
+        read_value = {
+          27'd0, status_reported, status_closed, status_fenced, status_fencing, status_enabled
+        };
+      end
+      A_FAULT_STATUS: read_value = 32'(fault_count);
+      A_FAULT_HEAD: begin
+        if (fault_valid) begin
+          read_value = {1'b1, 10'd0, fault_code, 6'd0, fault_conn};
+        end
+      end
       A_ERR_STATUS: read_value = 32'(log_count);
       A_ERR_HEAD: begin
-        read_value = {log_valid, 6'd0, log_head.fatal, 3'd0, log_head.code, 6'd0, log_head.conn};
+        if (log_valid) begin
+          read_value = {1'b1, 6'd0, log_head.fatal, 3'd0, log_head.code, 6'd0, log_head.conn};
+        end
       end
-      A_ERR_TAG: read_value = 32'(log_head.tag);
+      A_ERR_TAG: begin
+        if (log_valid) begin
+          read_value = 32'(log_head.tag);
+        end
+      end
       A_ERR_OVERFLOW: read_value = 32'(log_overflow);
-      A_IRQ_STATUS: read_value = irq_status;
-      A_IRQ_ENABLE: read_value = irq_enable_r;
+      A_IRQ_STATUS: read_value = 32'(irq_status);
+      A_IRQ_ENABLE: read_value = 32'(irq_enable_r);
       A_EXQ_STATUS: begin
         read_value = {exq_head_valid, exq_count, 1'b0, exq_head_len, 6'd0, exq_head_conn};
       end
@@ -486,41 +428,52 @@ module ero_ctl
       rvalid_r <= 1'b0;
       rdata_r <= '0;
       exq_read_pending_r <= 1'b0;
+      read_wait_r <= 1'b0;
+      fence_hold_r <= 1'b0;
       irq_r <= 1'b0;
     end else begin
       init_seen_r <= 1'b1;
       irq_r <= |(irq_status & irq_enable_r);
       exq_read_pending_r <= exq_read;
 
-      // Write response, held back while a mode command runs
+      // Write response, held back while a mode command runs or a FENCE write waits for its mark
+      if (fence_write) begin
+        fence_hold_r <= 1'b1;
+      end else if (fence_done) begin
+        fence_hold_r <= 1'b0;
+      end
       if (bvalid_r && i_axil_bready) begin
         bvalid_r <= 1'b0;
-      end else if ((write_take && !(waddr == A_MODE_CMD && wdata[1:0] != 2'd0 &&
-                                      wdata[1:0] != 2'd3)) ||
-                   (mode_state_r == MODE_APPLY)) begin
+      end else if ((write_take && !fence_write &&
+                    !(waddr == A_MODE_CMD && wdata[1:0] != 2'd0 && wdata[1:0] != 2'd3)) ||
+                   mode_done || (fence_hold_r && fence_done)) begin
         bvalid_r <= 1'b1;
       end
 
+      // Read data, from the RAMs a cycle or more after the take
+      if (read_take && (exq_read || count_read)) begin
+        read_wait_r <= 1'b1;
+      end else if (exq_read_pending_r || count_done) begin
+        read_wait_r <= 1'b0;
+      end
       if (rvalid_r && i_axil_rready) begin
         rvalid_r <= 1'b0;
-      end else if (read_take && !exq_read) begin
+      end else if (read_take && !exq_read && !count_read) begin
         rvalid_r <= 1'b1;
         rdata_r  <= read_value;
       end else if (exq_read_pending_r) begin
         rvalid_r <= 1'b1;
         rdata_r  <= exq_read_data;
+      end else if (count_done) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= count_data;
       end
     end
   end
 
   // Mode accesses wait for the sweep of the mode table. Plain registers answer at once.
-  assign o_init_done = mode_state_r != MODE_INIT && i_units_init_done;
+  assign o_init_done = mode_swept && i_units_init_done;
   assign o_irq = irq_r;
-
-  // FENCE
-  logic unused_fence;
-  assign unused_fence = ^{i_fence_ack, i_close_valid, i_close_conn};
-  assign o_fence = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -534,15 +487,27 @@ module ero_ctl
       o_axil_rdata
   ));
 
-  a_guar_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) guar_free_r <= GUAR_LIMIT);
+  a_one_write_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mode_hold && fence_hold_r));
 
-  a_commit_only_when_idle :
+  a_fence_done_only_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_done |-> fence_hold_r);
+
+  a_one_ram_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_take && waddr == A_MODE_CMD |-> mode_state_r == MODE_IDLE);
+      !(exq_read_pending_r && (count_done || count_request_r)));
 
-  a_cfg_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_valid |=> !o_cfg_valid);
+  a_count_done_only_when_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_done |-> read_wait_r);
+
+  for (genvar source = 0; source < ERR_SOURCES; source++) begin : g_digest_source
+    if (source != DIGEST_SOURCE) begin : g_other
+      a_digest_errors_from_parse_only :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_err_valid[source] |-> i_err[source].code != ERR_HDGST &&
+          i_err[source].code != ERR_DDGST);
+    end
+  end
 `endif
 
 endmodule

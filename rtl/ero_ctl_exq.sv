@@ -16,6 +16,12 @@ module ero_ctl_exq
     input  logic                 i_first,
     input  logic                 i_last,
 
+    // Fence marks. A marked connection's open record is dropped at its mark, and its beats are
+    // taken and discarded until it is enabled again.
+    input logic                 i_drop_valid,
+    input logic [CONN_ID_W-1:0] i_drop_conn,
+    input logic                 i_discard,     // the connection of the offered beat is marked
+
     // Head record for firmware
     output logic                 o_head_valid,
     output logic [CONN_ID_W-1:0] o_head_conn,
@@ -42,6 +48,7 @@ module ero_ctl_exq
 
   logic [SLOTS-1:0] free_slots;
   logic [SLOTS-1:0] match_slots;
+  logic [SLOTS-1:0] drop_slots;
   logic free_found;
   logic [SLOT_W-1:0] free_slot;
   logic match_found;
@@ -50,6 +57,7 @@ module ero_ctl_exq
   logic [SLOTS-1:0] free_first;
   logic [SLOTS-1:0] target_slots;
   logic take;
+  logic keep;
   logic init_seen_r;
   logic done_ready;
 
@@ -58,6 +66,7 @@ module ero_ctl_exq
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       match_slots[slot] = open_r[slot] && slot_conn_r[slot] == i_conn;
+      drop_slots[slot]  = i_drop_valid && open_r[slot] && slot_conn_r[slot] == i_drop_conn;
     end
     free_found  = 1'b0;
     free_slot   = '0;
@@ -82,8 +91,10 @@ module ero_ctl_exq
   assign free_first = free_slots & (~free_slots + 1'b1);
   assign target_slots = i_first ? free_first : match_slots;
 
-  assign o_ready = init_seen_r && done_ready && (i_first ? free_found : match_found);
-  assign take = i_valid && o_ready;
+  assign o_ready = init_seen_r &&
+      (i_discard || (done_ready && (i_first ? free_found : match_found)));
+  assign take = i_valid && o_ready && !i_discard;
+  assign keep = i_valid && !i_discard;
 
   // COMPLETED RECORDS IN ORDER
   logic head_valid;
@@ -123,6 +134,9 @@ module ero_ctl_exq
     end else begin
       init_seen_r <= 1'b1;
       for (int slot = 0; slot < SLOTS; slot++) begin
+        if (drop_slots[slot]) begin
+          open_r[slot] <= 1'b0;
+        end
         if (take && target_slots[slot]) begin
           slot_conn_r[slot] <= i_conn;
           slot_beat_r[slot] <= i_first ? BEAT_IDX_W'(1) : slot_beat_r[slot] + 1'b1;
@@ -151,7 +165,7 @@ module ero_ctl_exq
       .WIDTH(BEAT_W)
   ) u_store (
       .i_clk  (i_clk),
-      .i_re   (i_read),
+      .i_re   (i_read && head_valid),
       .i_raddr({head_slot, i_read_word[5:4]}),
       .o_rdata(read_beat),
       .i_we   (take),
@@ -160,6 +174,7 @@ module ero_ctl_exq
   );
 
   // Words past the record's length read as zero, so a word never shows an older record's bytes.
+  // The store is read only with a head, because the slot FIFO's output is undefined while empty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_r <= '0;
@@ -181,7 +196,7 @@ module ero_ctl_exq
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_fragment_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_first |-> match_found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep && !i_first |-> match_found);
 
   a_one_open_per_conn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match_slots));
@@ -194,8 +209,16 @@ module ero_ctl_exq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !i_first |-> slot_beat_r[target_slot] != '0);
 
+  a_dropped_conn_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop_valid && i_valid && i_conn == i_drop_conn |-> i_discard);
+
+  a_drop_never_meets_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (drop_slots & target_slots) == '0);
+
   a_first_is_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_first |-> !(|match_slots));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep && i_first |-> !(|match_slots));
 `endif
 
 endmodule

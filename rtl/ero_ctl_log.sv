@@ -26,7 +26,9 @@ module ero_ctl_log
   // SOURCE QUEUES
   // Each unit reports at most one error a cycle. A short queue per source absorbs bursts while the
   // merge takes one entry a cycle. A report that finds its queue full is dropped and counted, so a
-  // storm of errors never stalls a unit.
+  // storm of errors never stalls a unit. The merge never waits for the log either: a report that
+  // reaches it while the log is full is dropped and counted, so nothing is held back to enter the
+  // log after firmware has made room.
   logic [SOURCES-1:0] source_ready;
   logic [SOURCES-1:0] source_valid;
   logic [SOURCES-1:0] source_take;
@@ -76,7 +78,7 @@ module ero_ctl_log
     end
     merge_data = source_head[merge_source];
     source_take = '0;
-    source_take[merge_source] = merge_valid && log_ready;
+    source_take[merge_source] = merge_valid;
   end
 
   // LOG
@@ -84,6 +86,17 @@ module ero_ctl_log
   logic [ERR_W-1:0] log_head;
   logic [$clog2(DEPTH+1)-1:0] log_count;
   logic [15:0] overflow_r;
+  logic merge_drop;
+  logic [16:0] overflow_sum;
+
+  assign merge_drop = merge_valid && !log_ready;
+
+  always_comb begin
+    overflow_sum = {1'b0, overflow_r} + 17'(merge_drop);
+    for (int source = 0; source < SOURCES; source++) begin
+      overflow_sum += 17'(source_drop[source]);
+    end
+  end
 
   ero_fifo #(
       .WIDTH(ERR_W),
@@ -107,13 +120,15 @@ module ero_ctl_log
       turn_r <= '0;
       overflow_r <= '0;
     end else begin
-      if (merge_valid && log_ready) begin
+      if (merge_valid) begin
         turn_r <= (merge_source == SOURCE_W'(SOURCES - 1)) ? '0 : merge_source + 1'b1;
       end
       if (i_clear_overflow) begin
         overflow_r <= '0;
-      end else if (|source_drop && overflow_r != '1) begin
-        overflow_r <= overflow_r + 1'b1;
+      end else if (overflow_sum[16]) begin
+        overflow_r <= '1;
+      end else begin
+        overflow_r <= overflow_sum[15:0];
       end
     end
   end
@@ -127,6 +142,16 @@ module ero_ctl_log
 `ifndef SYNTHESIS
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source_take));
+
+  a_merge_never_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_valid |-> source_take != '0);
+
+  a_overflow_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear_overflow && $past(
+      !i_clear_overflow
+  ) |-> overflow_r >= $past(
+      overflow_r
+  ));
 `endif
 
 endmodule

@@ -13,6 +13,8 @@ rtl/ero_tx_sched_list.sv
 rtl/ero_tx_sched_join.sv
 rtl/ero_tx_sched_sums.sv
 rtl/ero_tx_sched_decide.sv
+rtl/ero_tx_sched_events.sv
+rtl/ero_tx_sched_flags.sv
 rtl/ero_tx_sched.sv
 rtl/ero_rx_buf_merge_fifo.sv
 rtl/ero_rx_buf_grants.sv
@@ -49,17 +51,24 @@ rtl/ero_place_ext.sv
 rtl/ero_place_wr.sv
 rtl/ero_place_hold.sv
 rtl/ero_place_cap.sv
+rtl/ero_place_fence.sv
 rtl/ero_place.sv
+rtl/ero_ctl_pkg.sv
 rtl/ero_ctl_log.sv
 rtl/ero_ctl_exq.sv
+rtl/ero_ctl_fence.sv
+rtl/ero_ctl_count.sv
+rtl/ero_ctl_mode.sv
 rtl/ero_ctl.sv
 rtl/ero_tx_intake.sv
 rtl/ero_tx_build_queue.sv
+rtl/ero_tx_build_piece.sv
 rtl/ero_tx_build_plan.sv
 rtl/ero_tx_build_jobs.sv
 rtl/ero_tx_build_read.sv
 rtl/ero_tx_build_emit.sv
 rtl/ero_tx_build_out.sv
+rtl/ero_tx_build_fence.sv
 rtl/ero_tx_build.sv
 rtl/ero_axi_rd_mux.sv
 rtl/ero_ntc_merge.sv

@@ -123,7 +123,8 @@ module ero_top
   err_t err[ERR_SOURCES];
   fence_cmd_t fence;
   logic [FENCE_ACKS-1:0] fence_ack;
-  logic close_valid;
+  logic close_valid;  // a close flag applied by the receive buffer's credit
+  logic [CONN_ID_W-1:0] close_conn;
 
   // RECEIVE: INGRESS
   logic slice_valid;
@@ -278,6 +279,8 @@ module ero_top
       .i_need       (need),
       .i_fence      (fence),
       .o_fence_ack  (fence_ack[FACK_RXBUF]),
+      .o_close_valid(close_valid),
+      .o_close_conn (close_conn),
       .o_init_done  (rxbuf_init_done)
   );
 
@@ -655,9 +658,6 @@ module ero_top
   );
 
   // CONTROL
-  // The close flag counts as arrived when the beat that carries it is taken on rx.
-  assign close_valid = i_rx_tvalid && o_rx_tready && i_rx_tlast && i_rx_tuser.close;
-
   ero_ctl #(
       .CONNS      (CONNS),
       .CONTEXTS   (CONTEXTS),
@@ -698,7 +698,7 @@ module ero_top
       .o_fence(fence),
       .i_fence_ack(fence_ack),
       .i_close_valid(close_valid),
-      .i_close_conn(i_rx_tuser.conn),
+      .i_close_conn(close_conn),
       .i_units_init_done(ingress_init_done && parse_init_done && rxbuf_init_done &&
                          place_init_done && intake_init_done && sched_init_done &&
                          build_init_done),
