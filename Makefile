@@ -14,6 +14,8 @@ include dv/tests.mk
 include formal/formal.mk
 
 OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) make
+REGS_CC ?= gcc
+REGS_TABLE = $(BUILD)/regs_table.txt
 
 # SHIPPED BUILDS
 # Each entry is top:file list. A build is checked once its top file is in its list, and the unit
@@ -67,9 +69,20 @@ lint: check-tools
 	echo "lint: $(words $(CHECKED_BUILDS)) builds clean"
 
 # TEST
-test: check-tools
+# An entry may name the register table as @REGS_TABLE@ in its plusargs.
+test: check-tools $(REGS_TABLE)
 	$(PYTHON) scripts/run_tests.py --out $(BUILD)/test --known dv/known_issues.txt \
-	  --jobs $(JOBS) $(TESTS)
+	  --jobs $(JOBS) $(subst @REGS_TABLE@,$(abspath $(REGS_TABLE)),$(TESTS))
+
+# REGISTER TABLE
+# The register header compiled into a table of names, addresses, fields and reset values, which
+# the reg_header test checks against the design. A header that does not compile leaves no table,
+# and that test fails.
+$(REGS_TABLE): dv/sw/regs_table.c $(wildcard sw/ero_regs.h) | $(BUILD)
+	rm -f $@
+	$(REGS_CC) -std=c99 -O1 -Wall -Wextra -pedantic -Werror -Isw -o $(BUILD)/regs_table \
+	  dv/sw/regs_table.c && $(BUILD)/regs_table > $@.part && mv $@.part $@ \
+	  || echo "register table not made: the reg_header test will fail"
 
 # ELABORATION
 # Synthesis reads each build and refuses latches, loops and undriven or multiply driven nets.

@@ -64,6 +64,10 @@ TESTS += tx_build_small:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build_small.f
 TESTS += tx_build_rate_data:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1:+test=rate_data
 TESTS += tx_build_rate_resp:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1:+test=rate_resp
 TESTS += tx_build_window_tiny:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1,2:+test=window_tiny
+TESTS += tx_build_fence:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1,2:+test=fence
+TESTS += tx_build_fence_small:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build_small.f:1:+test=fence
+TESTS += tx_build_fence_intake:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.f:1,2:+test=fence_intake
+TESTS += tx_build_fence_intake_small:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build_small.f:1:+test=fence_intake
 
 # Receive targets, boundaries and connection switches, and the request pool under floods
 TESTS += top_rx_rate_full:tb_top:dv/tb/tb_top_full.f:1:+test=rx_rate
@@ -73,3 +77,46 @@ TESTS += top_wr_flood:tb_top:dv/tb/tb_top_small.f:1:+test=wr_flood
 TESTS += top_pool_windowless_full:tb_top:dv/tb/tb_top_full.f:1:+test=pool_windowless
 TESTS += top_boundaries:tb_top:dv/tb/tb_top_small.f:1,2:+test=boundaries,random-start=ero_top
 TESTS += top_boundaries_full:tb_top:dv/tb/tb_top_full.f:1:+test=boundaries
+
+# Registers, register header, resets and the exception path as firmware uses them
+TESTS += top_regs_fields:tb_top:dv/tb/tb_top_small.f:1:+test=regs_fields,random-start=ero_top
+TESTS += top_regs_fields_full:tb_top:dv/tb/tb_top_full.f:1:+test=regs_fields
+TESTS += top_reg_header:tb_top:dv/tb/tb_top_small.f:1:+test=reg_header,+regs_table=@REGS_TABLE@,random-start=ero_top
+TESTS += top_reg_header_full:tb_top:dv/tb/tb_top_full.f:1:+test=reg_header,+regs_table=@REGS_TABLE@
+TESTS += top_reset_ports:tb_top:dv/tb/tb_top_small.f:1,2:+test=reset_ports,random-start=ero_top
+TESTS += top_reset_ports_full:tb_top:dv/tb/tb_top_full.f:1:+test=reset_ports
+TESTS += top_fw_bringup:tb_top:dv/tb/tb_top_small.f:1,2:+test=fw_bringup,random-start=ero_top
+TESTS += top_fw_bringup_full:tb_top:dv/tb/tb_top_full.f:1:+test=fw_bringup
+TESTS += top_icreq_burst:tb_top:dv/tb/tb_top_small.f:1,2:+test=icreq_burst,random-start=ero_top
+TESTS += top_icreq_burst_full:tb_top:dv/tb/tb_top_full.f:1:+test=icreq_burst
+TESTS += top_mode_runtime:tb_top:dv/tb/tb_top_small.f:1,2:+test=mode_runtime,random-start=ero_top
+TESTS += top_mode_runtime_full:tb_top:dv/tb/tb_top_full.f:1:+test=mode_runtime
+
+# Fencing and the error table: fault FIFO, CONN_STATUS, disable and fresh enable, credit and
+# transmit through a fence, and errors that fail a command
+TESTS += top_fence_idle:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_idle,random-start=ero_top
+TESTS += top_fence_idle_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_idle
+TESTS += top_fence_burst:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_burst,random-start=ero_top
+TESTS += top_fence_burst_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_burst
+TESTS += top_fence_record:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_record,random-start=ero_top
+TESTS += top_fence_record_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_record
+TESTS += top_fence_raw:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_raw,random-start=ero_top
+TESTS += top_fence_raw_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_raw
+TESTS += top_fence_ctx:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_ctx,random-start=ero_top
+TESTS += top_fence_ctx_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_ctx
+TESTS += top_fence_window:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_window,random-start=ero_top
+TESTS += top_fence_window_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_window
+TESTS += top_fault_hdr:tb_top:dv/tb/tb_top_small.f:1,2:+test=fault_hdr,random-start=ero_top
+TESTS += top_fault_hdr_full:tb_top:dv/tb/tb_top_full.f:1:+test=fault_hdr
+TESTS += top_fault_hdgst:tb_top:dv/tb/tb_top_small.f:1,2:+test=fault_hdgst,random-start=ero_top
+TESTS += top_fault_hdgst_full:tb_top:dv/tb/tb_top_full.f:1:+test=fault_hdgst
+TESTS += top_fault_foreign:tb_top:dv/tb/tb_top_small.f:1,2:+test=fault_foreign,random-start=ero_top
+TESTS += top_fault_foreign_full:tb_top:dv/tb/tb_top_full.f:1:+test=fault_foreign
+TESTS += top_err_ddgst:tb_top:dv/tb/tb_top_small.f:1,2:+test=err_ddgst,random-start=ero_top
+TESTS += top_err_range:tb_top:dv/tb/tb_top_small.f:1,2:+test=err_range,random-start=ero_top
+TESTS += top_err_axi_write:tb_top:dv/tb/tb_top_small.f:1,2:+test=err_axi_write,random-start=ero_top
+TESTS += top_err_axi_read:tb_top:dv/tb/tb_top_small.f:1,2:+test=err_axi_read,random-start=ero_top
+TESTS += top_fence_tx:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_tx,random-start=ero_top
+TESTS += top_fence_tx_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_tx
+TESTS += top_fence_many:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_many,random-start=ero_top
+TESTS += top_fence_many_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_many

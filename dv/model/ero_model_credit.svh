@@ -5,6 +5,8 @@ class ero_credit_connection;
   bit enabled;
   bit closed;
   longint unsigned close_cycle;
+  bit fenced;
+  longint unsigned fence_cycle;
   longint unsigned granted;
   longint unsigned received;
   longint unsigned grants;
@@ -19,7 +21,8 @@ endclass
 class ero_credit_checker;
   ero_credit_connection connections[int unsigned];
   int unsigned errors;
-  int unsigned close_grace = 64;  // cycles a grant may trail the close flag
+  int unsigned close_grace = 64;  // cycles a grant may trail the close flag or a fence
+  int unsigned buffer_bytes;  // bound on the windows of all open connections, 0 for none
 
   local function void fail(string text);
     errors++;
@@ -46,12 +49,49 @@ class ero_credit_checker;
     connections[conn] = state;
   endfunction
 
+  // A fenced connection gets no grant; its window stays reserved until used or closed
+  function void fence(int unsigned conn, longint unsigned cycle);
+    ero_credit_connection state = connection(conn);
+    if (state.fenced) return;
+    state.fenced = 1'b1;
+    state.fence_cycle = cycle;
+  endfunction
+
+  function void disable_connection(int unsigned conn);
+    ero_credit_connection state = connection(conn);
+    state.enabled = 1'b0;
+  endfunction
+
+  // Every byte of window has room in the buffer behind it
+  function longint unsigned open_windows();
+    longint unsigned total = 0;
+    foreach (connections[conn])
+    if (connections[conn].enabled && !connections[conn].closed && connections[conn].window() > 0)
+      total += 64'(connections[conn].window());
+    return total;
+  endfunction
+
   function void grant(int unsigned conn, int unsigned bytes, longint unsigned cycle);
     ero_credit_connection state = connection(conn);
     state.granted += 64'(bytes);
     state.grants++;
     if (!state.enabled)
       fail($sformatf("grant of %0d bytes to disabled connection %0d", bytes, conn));
+    if (state.fenced && cycle > state.fence_cycle + 64'(close_grace))
+      fail($sformatf(
+           "grant of %0d bytes to connection %0d, %0d cycles after its fence opened",
+           bytes,
+           conn,
+           cycle - state.fence_cycle
+           ));
+    if (buffer_bytes != 0 && open_windows() > 64'(buffer_bytes))
+      fail($sformatf(
+           "grant of %0d bytes to connection %0d leaves %0d bytes of window open, over the %0d-byte buffer",
+           bytes,
+           conn,
+           open_windows(),
+           buffer_bytes
+           ));
     if (state.closed && cycle > state.close_cycle + 64'(close_grace)) begin
       state.late_grants++;
       fail($sformatf(

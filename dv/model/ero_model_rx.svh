@@ -72,6 +72,7 @@ class ero_context;
   bit placed_any;
   bit failed;
   bit closed_by_response;  // a CapsuleResp closed it, and may still be on its way to cap
+  bit swept;  // invalidated by its owner's fence
   int command = -1;
 
   // Host address of a data offset and the bytes left in its extent
@@ -108,6 +109,9 @@ class ero_command;
   longint unsigned completion_cycle;  // first beat of the completion on cap
   longint unsigned list_addr;  // extent list in host memory
   longint unsigned list_bytes;
+  bit fenced;  // its connection was fenced while the command was open
+  longint unsigned fence_limit;  // stream offset of the first byte the fence discards
+  longint unsigned fence_done_cycle;  // fence-complete seen, 0 before
 endclass
 
 // FAULTS AND ERRORS
@@ -153,6 +157,9 @@ class ero_rx_connection_model;
   longint unsigned data_digest_errors;
   longint unsigned pdus;
   longint unsigned discarded;  // bytes after a fault
+  bit fence_written;  // the fence came from a FENCE write
+  longint unsigned fence_cycle;  // cycle of the FENCE write's response
+  longint unsigned fence_done_cycle;  // fence-complete seen, 0 before
 
   // Every byte taken, by what became of it
   longint unsigned overhead_bytes;  // headers, digests and pad, dropped
@@ -229,7 +236,8 @@ class ero_rx_model;
   endfunction
 
   // FAULTS
-  local function void fault(int unsigned conn, bit [31:0] codes, bit [TAG_W-1:0] tag);
+  local function void fault(int unsigned conn, bit [31:0] codes, bit [TAG_W-1:0] tag,
+                            longint unsigned pdu_bytes = 0);
     ero_rx_connection_model state = connection(conn);
     ero_fault entry = new();
     entry.conn = conn;
@@ -237,24 +245,67 @@ class ero_rx_model;
     entry.tag = tag;
     entry.stream_offset = state.consumed;
     faults.push_back(entry);
-    fence(conn);
+    fence(conn, state.consumed + pdu_bytes);
+  endfunction
+
+  // A fatal event seen outside the byte stream, such as a failed read
+  function void fault_event(int unsigned conn, err_code_e code, bit [TAG_W-1:0] tag = '0);
+    ero_rx_connection_model state = connection(conn);
+    bit [31:0] codes = '0;
+    codes[code] = 1'b1;
+    if (state.faulted) begin
+      log_error(conn, code, tag);
+      return;
+    end
+    fault(conn, codes, tag, 64'(state.pending.size()));
+  endfunction
+
+  // FENCE written by firmware: bytes from limit on are discarded
+  function void fence_written(int unsigned conn, longint unsigned limit, longint unsigned cycle);
+    ero_rx_connection_model state = connection(conn);
+    if (state.faulted || !mode(conn).enable) return;
+    fence(conn, limit);
+    state.fence_written = 1'b1;
+    state.fence_cycle   = cycle;
+  endfunction
+
+  // Fence-complete seen in the fault FIFO
+  function void fence_complete(int unsigned conn, longint unsigned cycle);
+    ero_rx_connection_model state = connection(conn);
+    state.fence_done_cycle = cycle;
+    foreach (commands[i])
+    if (commands[i].conn == conn && commands[i].fenced && commands[i].fence_done_cycle == 0)
+      commands[i].fence_done_cycle = cycle;
+  endfunction
+
+  function void disable_connection(int unsigned conn);
+    ero_conn_mode value = mode(conn);
+    value.enable = 1'b0;
   endfunction
 
   // A fence drops the connection's later bytes and may drop any record or
   // placement not yet made, so those become optional.
-  function void fence(int unsigned conn);
+  function void fence(int unsigned conn, longint unsigned limit = '1);
     ero_rx_connection_model state = connection(conn);
     if (state.faulted) return;
     state.faulted = 1'b1;
     state.discarded += 64'(state.pending.size());
     state.pending.delete();
+    foreach (commands[i])
+    if (commands[i].conn == conn && !commands[i].fenced && commands[i].fence_done_cycle == 0) begin
+      commands[i].fenced = 1'b1;
+      commands[i].fence_limit = limit;
+    end
     foreach (expect_command[address])
     if (commands[expect_command[address]].conn == conn && !expect_optional[address]) begin
       expect_optional[address] = 1'b1;
       expect_fenced[address]   = 1'b1;
     end
     foreach (contexts[index])
-    if (contexts[index].valid && contexts[index].conn == conn) contexts[index].valid = 1'b0;
+    if (contexts[index].valid && contexts[index].conn == conn) begin
+      contexts[index].valid = 1'b0;
+      contexts[index].swept = 1'b1;
+    end
   endfunction
 
   // A write error fails the command: its completion, if still to come, says so
@@ -388,7 +439,7 @@ class ero_rx_model;
     if (!allowed) begin
       codes[ERR_HDR_TYPE] = 1'b1;
       account(state, plen, 0, 0, 0);
-      fault(conn, codes, tag);
+      fault(conn, codes, tag, 64'(plen));
       return;
     end
     data_pdu = pdu_type inside {PDU_H2C_DATA, PDU_C2H_DATA};
@@ -423,7 +474,7 @@ class ero_rx_model;
       codes[ERR_HDR_ICD] = 1'b1;
     if (codes != 0) begin
       account(state, plen, 0, 0, 0);
-      fault(conn, codes, tag);
+      fault(conn, codes, tag, 64'(plen));
       return;
     end
 
@@ -527,6 +578,7 @@ class ero_rx_model;
     ero_command command;
     err_code_e code;
     bit optional;
+    bit out_of_range = 1'b0;
 
     ctx = owned_context(conn, tag, code);
     if (ctx == null) begin
@@ -543,7 +595,12 @@ class ero_rx_model;
               offset, length, 1'b1);
       account(state, pdu.size(), 0, 0, length);
       codes[code] = 1'b1;
-      fault(conn, codes, tag);
+      // A fence's sweep may not have reached the context yet, or may keep its owner
+      if (closed != null && closed.swept) begin
+        codes[ERR_TAG_INVALID] = 1'b1;
+        codes[ERR_TAG_FOREIGN] = 1'b1;
+      end
+      fault(conn, codes, tag, 64'(pdu.size()));
       return;
     end
     command = commands[ctx.command];
@@ -553,6 +610,7 @@ class ero_rx_model;
         || (strict_offset && offset != ctx.expected_offset)) begin
       ctx.failed = 1'b1;
       command.failed = 1'b1;
+      out_of_range = 1'b1;
       log_error(conn, ERR_DATA_RANGE, tag);
       account(state, pdu.size(), 0, 0, length);
     end else begin
@@ -582,7 +640,8 @@ class ero_rx_model;
       ctx.valid = 1'b0;
       state.completions.push_back(record);
     end
-    if (!initiator_data && ctx.placed == ctx.length) begin
+    // In the target role data outside the context ends the transfer at once
+    if (!initiator_data && (ctx.placed == ctx.length || out_of_range)) begin
       ero_cap_record record = new_record(conn, CAP_H2C_DONE);
       put_le16(record.bytes, ctx.tag);
       put_le16(record.bytes, ctx.cccid);

@@ -23,6 +23,7 @@ class ero_scoreboard;
   local longint unsigned record_seen[int unsigned];  // wire bytes in matched records
   int last_completion = -1;  // command of the last completion taken
   int unsigned write_cap = 4;  // WR_CAP
+  int unsigned fence_record_limit = 64;  // cycles a record may trail a fence's mark
 
   function new(ero_rx_model model);
     this.model = model;
@@ -41,6 +42,7 @@ class ero_scoreboard;
 
     checked_records++;
     last_completion = -1;
+    fence_record(state, actual);
 
     // Completions are matched by command, everything else by order
     foreach (state.completions[i])
@@ -96,6 +98,38 @@ class ero_scoreboard;
     latency(actual, expected.due, 0);
   endfunction
 
+  // A fenced connection passes records to cap only in the first cycles of its fence, and none
+  // after fence-complete. The opening is known only for a FENCE write, at its response.
+  local function void fence_record(ero_rx_connection_model state, ero_cap_record actual);
+    if (!state.faulted) return;
+    if (state.fence_done_cycle != 0 && actual.first_cycle > state.fence_done_cycle)
+      fail($sformatf(
+           "%s at cycle %0d, after fence-complete was seen at cycle %0d",
+           actual.describe(),
+           actual.first_cycle,
+           state.fence_done_cycle
+           ));
+    else if (check_latency && state.fence_written
+        && actual.first_cycle > state.fence_cycle + 64'(fence_record_limit))
+      fail($sformatf(
+           "%s at cycle %0d, %0d cycles after the FENCE write's response",
+           actual.describe(),
+           actual.first_cycle,
+           actual.first_cycle - state.fence_cycle
+           ));
+  endfunction
+
+  // A fresh enable starts the connection's byte accounting again
+  function void restart(int unsigned conn);
+    placed_seen.delete(conn);
+    record_seen.delete(conn);
+  endfunction
+
+  // Writes of a connection without a response
+  function int unsigned writes_open(int unsigned conn);
+    return conn_open.exists(conn) ? conn_open[conn] : 0;
+  endfunction
+
   local function void count_record(int unsigned conn, int unsigned bytes);
     record_seen[conn] = record_seen.exists(conn) ? record_seen[conn] + 64'(bytes) : 64'(bytes);
   endfunction
@@ -144,6 +178,7 @@ class ero_scoreboard;
     int conn = -1;
     longint unsigned last_address;
     bit late = 1'b0;
+    bit fenced = 1'b0;
 
     foreach (record.byte_address[i]) begin
       longint unsigned address = record.byte_address[i];
@@ -172,6 +207,29 @@ class ero_scoreboard;
             command.conn
         ) ? placed_seen[command.conn] + 1 : 1;
       written_by[address] = command.id;
+      // Bytes taken after the fence opened are discarded, and no write starts after it completed
+      if (!fenced && command.fenced && model.expect_stream[address] >= command.fence_limit) begin
+        fenced = 1'b1;
+        fail($sformatf(
+             "%s places byte %h from stream offset %0d of conn %0d, fenced from offset %0d on",
+             record.describe(),
+             address,
+             model.expect_stream[address],
+             command.conn,
+             command.fence_limit
+             ));
+      end
+      if (!fenced && command.fence_done_cycle != 0 && record.issued > command.fence_done_cycle)
+      begin
+        fenced = 1'b1;
+        fail($sformatf(
+             "%s of conn %0d issued at cycle %0d, after fence-complete was seen at cycle %0d",
+             record.describe(),
+             command.conn,
+             record.issued,
+             command.fence_done_cycle
+             ));
+      end
       // Nothing is written through a context once its completion has left
       if (!late && command.completion_seen && record.issued > command.completion_cycle) begin
         late = 1'b1;
@@ -385,7 +443,7 @@ class ero_scoreboard;
     end
     foreach (model.commands[i]) begin
       ero_command command = model.commands[i];
-      if (model.connection(command.conn).faulted) continue;
+      if (command.fenced || model.connection(command.conn).faulted) continue;
       if (command.written_bytes != command.mandatory_bytes)
         fail($sformatf(
              "command %0d (conn %0d tag %h): %0d of %0d bytes written",

@@ -33,6 +33,7 @@ class ero_tx_connection_model;
   bit head_started;  // bytes of the first slot have left
   longint unsigned pdus_checked;
   longint unsigned requests_sent;
+  bit fence_done;  // nothing may leave after fence-complete
 endclass
 
 class ero_tx_model;
@@ -228,6 +229,28 @@ class ero_tx_model;
     ero_tx_connection_model state = connection(conn);
     state.sent_bytes += 64'(bytes.size());
     if (bytes.size() != 0) state.head_started = 1'b1;
+    if (state.fence_done && bytes.size() != 0)
+      fail($sformatf("conn %0d: %0d bytes on tx after fence-complete", conn, bytes.size()));
+  endfunction
+
+  // FENCES
+  // A fresh enable starts the connection's stream again
+  function void restart(int unsigned conn);
+    connections[conn] = new();
+  endfunction
+
+  // At fence-complete every request not wholly sent is dropped and owes no CAP_WR_DONE; those
+  // are returned
+  function void fence_complete(int unsigned conn, ref ero_work_request dropped[$]);
+    ero_tx_connection_model state = connection(conn);
+    dropped.delete();
+    foreach (state.requests[i]) dropped.push_back(state.requests[i].request);
+    state.requests.delete();
+    state.slots.delete();
+    state.pdus.delete();
+    for (int i = state.notices.size() - 1; i >= 0; i--)
+    if (!state.notices[i].sent) state.notices.delete(i);
+    state.fence_done = 1'b1;
   endfunction
 
   local function int first_difference(const ref byte unsigned one[$],

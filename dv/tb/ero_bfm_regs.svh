@@ -16,6 +16,12 @@ localparam bit [15:0] REG_MODE_G = 16'h114;
 localparam bit [15:0] REG_MODE_K = 16'h118;
 localparam bit [15:0] REG_MODE_CMD = 16'h11C;
 localparam bit [15:0] REG_GUAR_FREE = 16'h120;
+localparam bit [15:0] REG_FENCE = 16'h124;
+localparam bit [15:0] REG_CONN_STATUS = 16'h128;
+localparam bit [15:0] REG_DIGEST_ERRS = 16'h12C;
+localparam bit [15:0] REG_FAULT_STATUS = 16'h140;
+localparam bit [15:0] REG_FAULT_HEAD = 16'h144;
+localparam bit [15:0] REG_FAULT_POP = 16'h148;
 localparam bit [15:0] REG_ERR_STATUS = 16'h180;
 localparam bit [15:0] REG_ERR_HEAD = 16'h184;
 localparam bit [15:0] REG_ERR_TAG = 16'h188;
@@ -30,6 +36,16 @@ localparam bit [15:0] REG_EXQ_DATA = 16'h400;
 localparam bit [31:0] ID_VALUE = 32'h4552_4F31;
 localparam bit [31:0] MODE_CMD_COMMIT = 32'd1;
 localparam bit [31:0] MODE_CMD_LOAD = 32'd2;
+
+// CONN_STATUS and IRQ_STATUS bits
+localparam int unsigned CONN_ENABLED = 0;
+localparam int unsigned CONN_FENCING = 1;
+localparam int unsigned CONN_FENCED = 2;
+localparam int unsigned CONN_CLOSED = 3;
+localparam int unsigned CONN_REPORTED = 4;
+localparam int unsigned IRQ_EXQ = 0;
+localparam int unsigned IRQ_FAULT = 1;
+localparam int unsigned IRQ_ERR = 2;
 
 class ero_register_driver;
   ero_axil_manager bus;

@@ -11,6 +11,8 @@ localparam int unsigned REASON_SHARE = 2;
 localparam int unsigned REASON_GUAR_FREE = 3;
 localparam int unsigned REASON_ALIGN = 4;
 localparam int unsigned REASON_WEIGHT_MSS = 5;
+localparam int unsigned REASON_DISABLE = 6;
+localparam int unsigned REASON_FENCED = 8;
 localparam int unsigned REASON_MAXH2C = 7;
 
 // Staged mode fields, as the registers hold them
@@ -108,4 +110,88 @@ class ero_env_firmware extends ero_register_driver;
     command(conn, MODE_CMD_LOAD, status);
     read_staged(words);
   endtask
+endclass
+
+// REGISTER MAP
+// Each register as the specification's table gives it. Fields of the global
+// registers have no stated width, so they take the width of their glb_cfg_t field.
+typedef enum {
+  ACCESS_RO,
+  ACCESS_RW,
+  ACCESS_WO,
+  ACCESS_CMD,   // MODE_CMD: writes are commands, reads the command status
+  ACCESS_CLEAR  // ERR_OVERFLOW: a write clears it
+} ero_reg_access_e;
+
+class ero_reg_spec;
+  string name;
+  bit [15:0] address;
+  ero_reg_access_e access;
+  bit [31:0] fields;  // bits that may read as one
+  bit [31:0] writable;  // bits that hold what is written
+  bit [31:0] reset;
+  bit [31:0] reset_known;  // bits whose value after reset is specified
+endclass
+
+class ero_reg_map;
+  ero_reg_spec regs[$];
+
+  local function void add(string name, bit [15:0] address, ero_reg_access_e access,
+                          bit [31:0] fields, bit [31:0] reset, bit [31:0] reset_known);
+    ero_reg_spec spec = new();
+    spec.name = name;
+    spec.address = address;
+    spec.access = access;
+    spec.fields = fields;
+    spec.writable = (access == ACCESS_RW) ? fields : '0;
+    spec.reset = reset;
+    spec.reset_known = reset_known;
+    regs.push_back(spec);
+  endfunction
+
+  function new(int unsigned conns, int unsigned contexts, int unsigned rxbuf_bytes);
+    bit [31:0] conn_mask = 32'(conns - 1);
+    bit [31:0] params = {16'(contexts / 16), 16'(conns)};
+    bit [31:0] pool = 32'(rxbuf_bytes - 128 * conns);
+
+    add("ID", REG_ID, ACCESS_RO, '1, ID_VALUE, '1);
+    add("PARAMS", REG_PARAMS, ACCESS_RO, '1, params, '1);
+    add("STATUS", REG_STATUS, ACCESS_RO, 32'h1, 32'h1, '1);
+    add("WR_CAP", REG_WR_CAP, ACCESS_RW, 32'h3F, WR_CAP_RESET, '1);
+    add("BURST_MIN", REG_BURST_MIN, ACCESS_RW, 32'h1FFF, BURST_MIN_RESET, '1);
+    add("QUANTUM", REG_QUANTUM, ACCESS_RW, 32'hFFFF, QUANTUM_RESET, '1);
+    add("POOL_CAP", REG_POOL_CAP, ACCESS_RW, 32'h3FF, POOL_CAP_RESET, '1);
+    add("HOLD_CAP", REG_HOLD_CAP, ACCESS_RW, 32'h7F, HOLD_CAP_RESET, '1);
+    add("MODE_CONN", REG_MODE_CONN, ACCESS_RW, conn_mask, 0, ~conn_mask);
+    add("MODE_CTRL", REG_MODE_CTRL, ACCESS_RW, 32'h0F1F_1F0F, 0, 32'hF0E0_E0F0);
+    add("MODE_MAXH2C", REG_MODE_MAXH2C, ACCESS_RW, 32'h00FF_FFFF, 0, 32'hFF00_0000);
+    add("MODE_ICD", REG_MODE_ICD, ACCESS_RW, 32'h0000_FFFF, 0, 32'hFFFF_0000);
+    add("MODE_MSS", REG_MODE_MSS, ACCESS_RW, 32'h0000_FFFF, 0, 32'hFFFF_0000);
+    add("MODE_G", REG_MODE_G, ACCESS_RW, 32'h000F_FFFF, 0, 32'hFFF0_0000);
+    add("MODE_K", REG_MODE_K, ACCESS_RW, 32'h000F_FFFF, 0, 32'hFFF0_0000);
+    add("MODE_CMD", REG_MODE_CMD, ACCESS_CMD, 32'h0000_00F3, 0, '1);
+    add("GUAR_FREE", REG_GUAR_FREE, ACCESS_RO, 32'h000F_FFFF, pool, '1);
+    add("FENCE", REG_FENCE, ACCESS_WO, '0, 0, '1);
+    add("CONN_STATUS", REG_CONN_STATUS, ACCESS_RO, 32'h1F, 0, '1);
+    add("DIGEST_ERRS", REG_DIGEST_ERRS, ACCESS_RO, '1, 0, '1);
+    add("FAULT_STATUS", REG_FAULT_STATUS, ACCESS_RO, 32'h7FF, 0, '1);
+    add("FAULT_HEAD", REG_FAULT_HEAD, ACCESS_RO, 32'h801F_03FF, 0, 32'h8000_0000);
+    add("FAULT_POP", REG_FAULT_POP, ACCESS_WO, '0, 0, '1);
+    add("ERR_STATUS", REG_ERR_STATUS, ACCESS_RO, 32'hFF, 0, '1);
+    add("ERR_HEAD", REG_ERR_HEAD, ACCESS_RO, 32'h811F_03FF, 0, 32'h8000_0000);
+    add("ERR_TAG", REG_ERR_TAG, ACCESS_RO, 32'hFFFF, 0, 0);
+    add("ERR_POP", REG_ERR_POP, ACCESS_WO, '0, 0, '1);
+    add("ERR_OVERFLOW", REG_ERR_OVERFLOW, ACCESS_CLEAR, 32'hFFFF, 0, '1);
+    add("IRQ_STATUS", REG_IRQ_STATUS, ACCESS_RO, 32'h7, 0, '1);
+    add("IRQ_ENABLE", REG_IRQ_ENABLE, ACCESS_RW, 32'h7, 0, '1);
+    add("EXQ_STATUS", REG_EXQ_STATUS, ACCESS_RO, 32'hFDFF_03FF, 0, 32'hFC00_0000);
+    add("EXQ_POP", REG_EXQ_POP, ACCESS_WO, '0, 0, '1);
+    for (int unsigned i = 0; i < 64; i++)
+      add($sformatf("EXQ_DATA%0d", i), REG_EXQ_DATA + 16'(4 * i), ACCESS_RO, '1, 0, '1);
+  endfunction
+
+  function ero_reg_spec find(bit [15:0] address);
+    foreach (regs[i]) if (regs[i].address == address) return regs[i];
+    return null;
+  endfunction
 endclass
