@@ -1,6 +1,7 @@
 # Proofs of make formal. Each entry is a SymbiYosys file and its tasks; every task must end in
 # PASS, so a failed or undecided proof fails the target.
-FORMAL_PROOFS := tx_sched/tx_sched.sby:lost,overdraw,progress,reach
+FORMAL_PROOFS := tx_sched/tx_sched.sby:lost,overdraw,progress,fence,reach,reach_fence
+FORMAL_PROOFS += rx_buf/rx_buf.sby:safe,credit,traffic,reach
 FORMAL_BUILD = $(BUILD)/formal
 
 .PHONY: formal
