@@ -38,8 +38,9 @@ SLANG_FLAGS := -q -Wextra -Werror
 MACRO_MODELS := dv/macros/asap7_macros.sv
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 
-# Units whose mutants run in make mutants; a unit joins once its own tests pass.
-MUTANT_UNITS := crc rx_ingress rx_buf place tx_sched tx_build tx_intake
+# Units whose mutants run in make mutants; a unit joins once its own tests pass. The register
+# block (ctl) waits for a test or an equivalence proof of its surviving row, M030.
+MUTANT_UNITS := crc rx_ingress rx_parse rx_buf place tx_sched tx_build tx_intake
 MUTANT_TABLE := dv/mutants.tsv
 
 .PHONY: all lint test elab model mutants coverage formal synth synth-unit pnr format check-tools \

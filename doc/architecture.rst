@@ -296,6 +296,28 @@ are released at once (no byte will join them), and a waiting entry for the
 connection is dropped when it reaches the head of the wait FIFO. The rule holds
 until the connection is enabled again.
 
+Fence flush. A marker bit per connection is set when its fence marker chunk
+leaves the fill stage and cleared by the list reset of the next enable. On
+``FS_FLUSH`` the buffer waits for the bit, and until neither the write queue
+nor the readable event queues hold an entry of the connection. The ready logic
+then sets the requested position of both lists to their readable position,
+which drops their bytes, ready bits and status, and passes the dropped lengths
+to the drain. The drain frees (head offset + length) / 64 cells of each list,
+data first, walking the next pointers without reading the banks. The tail
+cells stay with the lists, and the close releases their bytes. The walk uses
+cycles in which the walker is idle and no request waits, and after 8 cycles
+without one it claims a cycle, so a busy drain loses at most one cycle in
+nine. The freed cells reach the credit engine as one event that also fences
+the connection, because the marker's own event may still be queued. The
+acknowledge follows. Flushes run one at a time, and place must have no read of
+the connection queued or in flight.
+
+A configuration write that enables waits while a close, fence marker or flush
+event of its connection is queued, so an enable never overtakes the end of the
+connection's previous life. Other events and disables may pass. The credit
+engine reports every close it writes back (``o_close_valid``), and that report
+sets CLOSED in ``ero_ctl``.
+
 Invariants, asserted and proved: granted minus freed and retired equals
 reserved; reserved never exceeds G + K; the pool is never overdrawn; the
 buffer never overflows. Because both lists may hold one partly filled cell,
@@ -525,12 +547,51 @@ the output register), and a held completion leaves at most 11 cycles after the
 write response that releases it. The ``place`` and ``place_small`` tests of ``make test`` check both
 figures, the first also while data is placed on the same connection.
 
+Fencing. Place keeps a fenced bit per connection, the picker's faulted bit,
+from the mark or from one of its own faults to the next enable, which clears
+it with the rest of the connection's state. A fenced connection takes no
+picks. The planner turns a pick of it at stage 0 or stage 3 into a busy clear
+with no read, write, fetch or state write, so no burst of it is committed
+after the cycle of the mark. Bursts already committed keep their AW and W
+beats. Its records are dropped at the lookup stage, except for the rest of a
+fragment that has started on cap, and at the exception queue's output, except
+for a beat already offered. The mark flushes its held completions. A flushed
+completion is checked even while the release FIFO is full, and a released
+completion of a fenced connection is popped without a beat. While cap takes
+beats, no record of the connection enters place's output FIFO more than a few
+cycles after the mark. A raw record whose first beat left before the mark
+ends without its last beat.
+
+FS_QUIESCE is acknowledged in three steps. Place first waits until the
+connection has no pick in the two pick stages, no control read whose end
+state is not yet written back, and no data pick in the planner or the read
+issue. Every plan of the connection is then in the write engine, which works
+in order. Place counts down the plans the engine held at that moment, then
+the record ends they queued, and waits for the W beat in the output register
+to be taken. Plans of other connections queued ahead drain first, so the
+acknowledge can take a few hundred cycles when W is slow.
+
+FS_SWEEP waits until the connection holds no write ID and its extent fetch,
+if any, has returned. The sweep then reads one row of the four banks a cycle
+from its own copy of the valid and owner fields, checks the owners against
+the fenced bits in the next cycle and clears the owner word in the cycle
+after that. It has the owner word port of the banks it clears to itself. The
+capsule stage takes no fast close in such a bank (the response capsule goes
+to the hold store), a release check that would close there is retried, and a
+setup waits for a cycle without clears. A row that a setup or a close writes
+after the sweep has read it is left alone, because its new word is invalid or
+owned by a connection that is not fenced. The sweep takes CONTEXTS/4 + 3
+cycles (1,027 at full size) from the end of its wait, and the acknowledge
+follows one cycle later. It invalidates every context whose owner is fenced
+when its row is checked, which covers every connection fenced at its start.
+The ``place`` and ``place_small`` tests of ``make test`` check these figures.
+
 Protocol model rules. The context check before every burst is the planner's
 context read for every data pick. A completion waits for the extent fetches
-of its own context, as above. Fencing is not built yet: place has no context
-sweep beyond the init sweep, so the rule that the sweep waits for intake's
-acknowledge and the buffer's flush has no RTL yet. A faulted connection takes
-no picks, and its held completions are dropped.
+of its own context, as above. The sweep runs only after ero_ctl has place's and intake's quiesce
+acknowledges and the buffer's flush acknowledge, so no setup or data of the
+fenced connection meets it. A fenced or faulted connection takes no picks, and
+its held completions are dropped.
 
 Transmit intake
 ---------------
@@ -560,6 +621,26 @@ cycle when no request header is being taken. Ready events of one connection
 must keep request order, so wr pauses from the last beat of a request with a
 context setup until the setup has been raised.
 
+Fencing. Intake keeps a fenced bit for each connection. ``FS_MARK`` sets it,
+and only an enable of a disabled connection clears it. A request whose last
+beat is taken in the cycle of the mark or later is returned at once as
+CAP_FLUSHED and sets up no context. A one-beat request gets this verdict at
+its header, as a request of a disabled connection does, and takes no pool
+entry. A longer request whose header was accepted before the mark is decided
+again at its last beat. It then writes no descriptor and raises no ready
+event, and its entry is freed through the retire path in a cycle without a
+retire from the builder, with wr paused until the entry has been handed over.
+Requests completed before the mark are raised as usual, and retires of the
+connection go on, because the builder retires its flushed requests at
+``FS_TXDROP``.
+
+``FS_QUIESCE`` is acknowledged once no accepted request of the connection is
+between its header and its ready event, no context setup of it waits for
+place's acknowledge, and no entry of a flushed request of it waits to be
+freed. A request that is partly received holds the acknowledge until its last
+beat arrives. The enable also clears the connection's retry state, so the
+connection starts without CAP_RETRY.
+
 Transmit scheduler
 ------------------
 
@@ -573,6 +654,24 @@ ready, idle when a job finds nothing queued, and block or unblock when the
 connection reaches or leaves one of its caps in the builder. All three come
 from the builder's planning stage in job order, so a work event is never
 overtaken by an older idle.
+
+Fencing. Each connection has a fenced bit from its mark to the next enable of
+the connection. From the cycle after ``FS_MARK`` the connection joins neither
+the entry queue nor the active list, and its next decision at the head of the
+list removes it. Its work events are ignored and its work flag is cleared,
+and credits and dones that arrive for it are taken and dropped, as for a
+disabled connection. A job decided in the cycle of the mark still reaches the
+job port one cycle later, so no new job of the connection is offered from the
+second cycle after the mark on. ``make formal`` proves this bound at four
+connections (task fence, bounded to 20 cycles).
+
+``FS_TXDROP`` waits until the connection is neither queued nor in the decision
+pipeline. It then clears the connection's credit, slack and deficit entries
+the way a disable does, marks it as without window, and acknowledges in the
+next cycle. Jobs already handed to the builder are the builder's to drop, and
+their dones are discarded. An enable of the disabled connection clears its
+fenced bit and its work and block flags. Its window starts at zero because
+credit taken while it was fenced or disabled was dropped.
 
 Transmit builder
 ----------------
@@ -631,8 +730,9 @@ connection in planning order. A job becomes ready once it is planned, all its
 reads have landed and it is the oldest job of its connection. The emitter
 takes the oldest ready job (an age matrix over the slots), so jobs leave in
 the scheduler's order and a stalled read holds back only its own connection.
-A job with a failed read never becomes ready, so no byte of its data leaves
-with a good digest. Per connection at most 16 jobs, a quarter of the landing
+A job with a failed read, or of a fenced connection, never becomes ready, so
+no byte of its data leaves with a good digest. It leaves the table when the
+fence drops it. Per connection at most 16 jobs, a quarter of the landing
 cells and 16 reads may be outstanding, so the isolation holds for up to three
 connections whose reads stall. A job starts only when
 its connection has room for a whole job under each cap, otherwise it ends at
@@ -652,9 +752,9 @@ arrives, so beats of different reads may interleave. The landing buffer is
 four banks of single-port RAM by the cell's low bits. An emitter read has
 priority on its bank, a landing write that meets it waits in a hold
 register, and RREADY is low only while both wait. A read has landed when its
-last beat is written. An error response is logged as ``ERR_AXI_READ``
-(fatal) once per read, and the read's job stays in the table, because
-fencing, which would drop it, is not built yet.
+last beat is written. An error response is logged as ``ERR_AXI_READ`` (fatal) once per read. The
+fatal event opens the connection's fence, and the read's job waits in the
+table until the drop step removes it.
 
 Emitter. A ready job's pieces are read in order and each piece is cut into
 chunks that lie in one 64-byte block of their source (the PDU header image, a
@@ -678,6 +778,40 @@ holds its last byte, and the notice is released once tx has accepted that
 beat. The notices join intake's notices in front of the capsule port, taking
 turns with them.
 
+Fencing. The builder keeps a fenced bit per connection, set by ``FS_MARK``
+and cleared when the connection is disabled, so it is clear at the next
+enable. From the mark on, a job of the connection in the planner ends at its
+next piece and a new one ends at once, both with an idle event, so the
+scheduler stops offering the connection. Planned jobs of the connection no
+longer start on the emitter. A job the emitter took before the mark finishes
+its segment, and segments cut before the mark may still start on tx while the
+output FIFO drains (at most its 32 beats and the chunks in flight). Ready
+events of the connection are queued as usual until the drop.
+
+``FS_TXDROP`` clears the connection in three steps:
+
+- The drop enters the planner's event FIFO behind every ready event of the
+  connection, and intake's events pause until it is in. The planner then walks
+  the connection's ready queue from its head, one request a cycle, retires
+  each request to intake with a CAP_FLUSHED notice and writes the build state
+  back empty. A request planned in part is still in the queue and is flushed
+  with it.
+- Every job of the connection in the table is marked for dropping. Once its
+  reads have returned, the emitter takes it ahead of other ready jobs and cuts
+  it without sending a byte. Its landing cells are freed as they are cut, a
+  request whose last piece it holds is retired with a CAP_FLUSHED notice, and
+  its slot leaves the table, which also unblocks a blocked connection. A job
+  with a failed read is dropped the same way.
+- When no job of the connection is left, the output waits until every chunk
+  cut until then has been packed, its beats have been taken by tx and its
+  notices have left the notice port. Then the builder acknowledges.
+
+Each dropped request gets one CAP_FLUSHED, and a request whose last byte left
+in a started segment keeps its CAP_WR_DONE. CAP_FLUSHED notices need no tx
+beat and take turns with the released CAP_WR_DONE notices. A stalled read
+holds the drop back. The queue walk holds the planner for one cycle a request,
+at most the pool cap, so other connections' jobs wait that long.
+
 Throughput. The emitter cuts one chunk a cycle. A data chunk is one landing
 cell, and a header area or a data digest takes a chunk of its own, so a 4 KiB
 data PDU with both digests costs 66 chunks for 64.5 beats. The planner takes
@@ -686,7 +820,7 @@ one cycle a piece plus three a job, and a CapsuleResp is one piece.
 ======================================================  ==================  =============
 figure (``make test``)                                  test                result
 ======================================================  ==================  =============
-4 KiB C2HData, both digests, 4 connections, tx beats    tx_build_rate_data  0.951 a cycle
+4 KiB C2HData, both digests, 4 connections, tx beats    tx_build_rate_data  0.936 a cycle
 CapsuleResp with header digest, backlogged, PDUs        tx_build_rate_resp  0.665 a cycle
 ======================================================  ==================  =============
 
@@ -706,27 +840,37 @@ write's response waits until its mark has been sent. On the mark:
 
 - ingress discards the connection's bytes, its input FIFO included, and sends
   a fence marker slice down the pipeline. Parse passes the marker and drops
-  every slice of the connection behind it, but never a close;
+  every slice of the connection behind it, but never a close. The marker sets
+  parse's drop flag of the connection, the one a header fault sets, so every
+  later slice is retired as discarded credit until the next enable;
 - place stops picking the connection and drops its held completions;
-- intake returns the connection's new requests as CAP_FLUSHED;
+- intake returns as CAP_FLUSHED every request of the connection whose last
+  beat it takes after the mark;
 - the scheduler takes the connection off its active list at its next visit,
   starts no job of it and drops its window credit as it arrives.
 
 Sequence. A second picker takes one connection at a time from the
 pending-sequence vector and runs the steps below. Each waits for the
 acknowledges of its units. The steps are slow (the sweep alone is 1,024
-cycles) but run for one connection at a time only after it has stopped, so
-they cost no throughput of other connections.
+cycles), and they run only after the connection has stopped. Other
+connections lose a few cycles to the flush, the transmit drop and the sweep,
+as the unit sections say. Because the steps run for one connection at a time,
+a connection whose write responses or reads never return holds back the
+completion of every later fence, though not their marks.
 
 =============  ================  ===========================================================
 step           acknowledged by   the unit acknowledges when
 =============  ================  ===========================================================
 FS_QUIESCE     place, intake     place: every pick of the connection has left its pipeline and
-                                 every W beat it issued has been sent; intake: its context
-                                 write in progress is done and every ready event of the
-                                 connection has reached the builder
-FS_FLUSH       rx_buf            the fence marker has passed the buffer's input, both lists
-                                 of the connection are freed and their credit is retired
+                                 every W beat it issued has been sent; intake: no request of
+                                 the connection is partly received, its context write in
+                                 progress is done and every ready event of the connection
+                                 has reached the builder
+FS_FLUSH       rx_buf            the fence marker has passed the buffer's input, no write or
+                                 readable position of the connection is pending, both lists
+                                 are freed up to their tail cells, and the freed cells have
+                                 gone to the credit engine, which retires them without a
+                                 grant
 FS_SWEEP       place             the connection's write responses and extent fetches have
                                  returned, and one sweep of the context table has invalidated
                                  every context owned by a connection marked at its start
@@ -743,11 +887,17 @@ been popped.
 
 Every unit keeps its own fenced bit of the connection from the mark to the
 next enable, and the enable clears it together with the unit's other state of
-the connection. The close flag is taken at the rx port and sets CLOSED in
-``ero_ctl``. Digest-error counters sit in a one-read-one-write RAM, one word
+the connection. The buffer reports each close flag once its credit engine has
+applied it, and that report sets CLOSED in ``ero_ctl``, so a disable and a
+new enable can't overtake a close still in the pipeline. ``ero_ctl`` refuses
+every commit on a fenced connection but the disable, so no unit sees an enable
+between a mark and the disable. Digest-error counters sit in a one-read-one-write RAM, one word
 per connection, and are incremented by read-modify-write from the error port
 of parse, which raises at most one event a cycle. A register read of the
-counters takes the read port in a cycle without an increment.
+counters takes the read port in a cycle without an increment. The counter RAM
+is not swept. A flag per connection, set by reset and by an enable, stands
+for a zero word until the connection's first increment, so an enable needs no
+write port.
 
 RAMs
 ----
@@ -772,7 +922,10 @@ found three faults in the plan, and the rules above carry their fixes: the
 sweep waits for intake's acknowledge and the flush (a context write landing
 after the sweep), the context is checked before every burst (a capsule
 closing the context between two bursts), and a completion waits for the
-context's extent fetches (a prefetch landing in a reused context).
+context's extent fetches (a prefetch landing in a reused context). It leaves
+out the close flag's path through the pipeline, the grant queue in front of
+rxcr, the exception queue and a second fence, so it could not find the review
+cases R4-01 to R4-05, which were found by reading the design.
 
 The ingress model has two connections, segments of one or two beats, beats of
 one or two slices, a three-beat input FIFO and the single-port state RAM. It

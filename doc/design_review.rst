@@ -26,7 +26,7 @@ list of the test suite.
      - high
      - Per-connection pool cap. A request over it, or one that finds the pool
        full, comes back at once as a retry notice.
-     - top test retry (``make test``); the windowless flood waits for the transmit path
+     - top tests retry and wr_flood (``make test``)
    * - DR-02
      - Small G and a 4 KiB C2HData: 170 bytes arrive, the window is spent and
        place waits for 512 bytes that never come.
@@ -48,7 +48,7 @@ list of the test suite.
      - high
      - Job table ordered per connection only, with per-connection caps on jobs,
        landing cells and read tags.
-     - top test tx_stall (``make test``)
+     - top tests tx_stall and host_stall_full (``make test``)
    * - DR-05
      - A rewritten tail cell waits in the write queue behind reads while the
        drain already counts its new bytes, so the drain reads the old cell.
@@ -62,14 +62,14 @@ list of the test suite.
      - high
      - Parse builds up to 128 record bytes a cycle into a chunk FIFO that the
        buffer drains one chunk a cycle.
-     - top test split (``make test``)
+     - top tests split and boundaries (``make test``)
    * - DR-07
      - The last H2CData of an R2T has a bad data digest, but its last data byte
        already closed the context, so the completion reports success.
      - high
      - A context closes only when its completion leaves, after the trailer and
        the last write response; the completion carries the failed status.
-     - top test ddgst (``make test``)
+     - top tests ddgst and err_ddgst (``make test``)
    * - DR-08
      - A fence releases the whole reservation, the bytes still in the TCP
        engine's window arrive and are credited again, and after re-enable the
@@ -77,41 +77,43 @@ list of the test suite.
      - high
      - Undelivered credit stays reserved through the fence and is retired by
        discarded bytes and the close flag, exactly once.
-     - planned: credit proof with fence and close; top test
+     - top test fence_window (``make test``); the credit proof of ``make
+       formal`` (see the README)
    * - DR-09
      - A connection is fenced mid-burst, its cells go to another connection,
        and place writes that connection's bytes into the fenced one's buffer.
      - high
      - Ordered fence: a marker down the receive pipeline, place acknowledges
        after its issued beats, and only then the buffer flushes.
-     - Murphi message model (``make model``); top test of a fence during a burst planned
+     - Murphi message model (``make model``); top test fence_burst (``make
+       test``)
    * - DR-10
      - A burst of ICReqs overfills the exception queue and healthy connections
        are faulted, while fault reports need the same queue.
      - high
      - Raw PDUs wait in their connection's own buffer. Fault reports use a
        separate FIFO of one entry per connection.
-     - planned: top test, ICReq burst with slow firmware
+     - top test icreq_burst (``make test``)
    * - DR-11
      - A fence leaves open contexts behind, and after the generation wraps a
        stale context is valid again.
      - high
      - The fence ends with one sweep that invalidates the fenced connection's
        contexts.
-     - planned: top test, fence with open contexts then stale data
+     - top test fence_ctx (``make test``)
    * - DR-12
      - 128 KiB PDUs over 1,448-byte segments: bursts cut mid-beat by the
        threshold cost about 25 W beats per 23-cycle segment.
      - high
      - Bursts are cut only at 64-byte host boundaries, except at a record's end.
-     - planned: receive throughput target test, W beats counted
+     - top test rx_rate_full (``make test``), which misses the target
    * - DR-13
      - With 400-cycle write responses a stalled connection holds 8 of 32 write
        slots and the rest fall 25% short.
      - high
      - Per-connection write cap of 4 by default, and a stated latency limit of
        400 cycles.
-     - planned: host-stall target test
+     - top test host_stall_full (``make test``)
    * - DR-14
      - A read's last C2HData and its CapsuleResp in one segment: holding the
        capsule for all write responses puts it far beyond 24 cycles.
@@ -127,8 +129,8 @@ list of the test suite.
      - high
      - Check fields in a four-bank one-read-one-write array; two short records
        a beat on cap.
-     - place and rx_ingress unit tests (``make test``); no top-level throughput
-       test yet
+     - place and rx_ingress unit tests; top test rx_resp_rate_full (``make
+       test``), which misses the target
    * - DR-16
      - A weight-1 connection lags by a quantum plus an MSS, over its 2% share.
      - high
@@ -269,14 +271,15 @@ there, and each was checked against the design.
      - high
      - The last 128 free entries go only to connections holding fewer than
        four requests.
-     - specification; no test with nine windowless connections yet
+     - top test pool_windowless_full (``make test``)
    * - R3-09
      - A payload read with an error response is landed and sent with a
        correct digest.
      - high
      - A read error poisons its job, which never leaves, so only its
        connection stops. The error is logged as fatal.
-     - assertion a_poisoned_stays; no test injects a read error yet
+     - assertion a_poisoned_stays; tx_build unit test fence and top test
+       err_axi_read inject read errors
    * - R3-10
      - Four connections with stalled reads take every landing cell and tag,
        and all transmit stops.
@@ -323,3 +326,130 @@ there, and each was checked against the design.
      - low
      - A commit refuses sizes under 4,096 or not whole dwords.
      - register test planned
+
+Fencing
+-------
+
+The fencing design (the fence bus, its steps and the registers) was read by a
+reviewer who had no part in it, against the requirements, the interface and
+the unit sections of this document, without the RTL. The cases below are the
+faults shown. The wording of the interface's "Fencing" section was also
+tightened where a rule could not be checked at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 7 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-01
+     - The host never answers connection A's writes. A's fence waits at the
+       sweep for ever, and a later fault of B never completes, because the
+       steps run for one connection at a time, so B can't be disabled.
+     - high
+     - None in this release. Marks are never held up, so B stops at once and
+       the other connections keep running. Only the completion of later
+       fences waits. Listed as a known issue.
+     - none
+   * - R4-02
+     - A raw record of C is half written into the exception queue when C is
+       fenced. Its place is never freed and, at the head, blocks every
+       connection's raw records.
+     - high
+     - The exception queue drops the connection's open record at the mark and
+       discards its later beats until the next enable.
+     - top test fence_raw
+   * - R4-03
+     - CLOSED is set when the close is taken on rx, 20 to 30 cycles before the
+       close reaches the credit engine. A fast disable and enable lets the
+       old close retire the new grant of G.
+     - high
+     - CLOSED is set from the buffer's report that its credit engine has
+       written the close back.
+     - top tests fence_window and fence_idle (the race itself is not forced)
+   * - R4-04
+     - A grant of C waits on rxcr while the TCP engine holds ready low, and
+       leaves after C's fence, disable and re-enable, so the TCP engine holds
+       more than G + K.
+     - high
+     - None in this release. Listed as a known issue.
+     - none
+   * - R4-05
+     - Beat 0 of C's R2T request is taken before the mark and beat 1 long
+       after the fence. Intake writes a valid context owned by C after the
+       sweep.
+     - high
+     - Intake decides a request at its last beat, and FS_QUIESCE waits while a
+       request of the connection is partly received.
+     - tx_build unit test fence_intake, top test fence_ctx
+   * - R4-06
+     - A slice holds a CapsuleResp with a bad header digest and a good one
+       behind it. Parse faults C but passes the second CQE and about a
+       kilobyte of queued bytes before the marker arrives.
+     - high
+     - None needed. Parse's piece walk drops every later piece of the slice from
+       the faulting header on, and the marker sets the same drop flag.
+     - top tests fault_hdr, fault_hdgst
+   * - R4-07
+     - The stated bound of about 1,200 cycles a fence misses the flush, the
+       transmit drop and the serial order of fences.
+     - medium
+     - The interface gives a formula per fence and says that fences complete
+       one at a time.
+     - top test fence_many (figure)
+   * - R4-08
+     - A fault raised by place or by a read error has no PDU after which bytes
+       are discarded, and a later capsule of the connection can reach cap
+       before the fault.
+     - medium
+     - The discard rule after a PDU holds for faults of ingress and parse.
+       For the others, PDUs taken before CONN_STATUS.FENCING reads set may
+       pass.
+     - top test fault_foreign
+   * - R4-09
+     - A record valid on cap at the mark leaves after 64 cycles when cap is
+       held, and a fault's mark can wait behind other marks.
+     - medium
+     - The bound counts cycles in which cap was ready, and the mark follows
+       the event by at most the marks waiting plus two cycles.
+     - place unit test (fence phases)
+   * - R4-10
+     - A segment cut before the mark starts on tx after the FENCE response,
+       against the rule that no new segment is sent.
+     - medium
+     - No segment starts after 64 cycles in which tx was ready, counted from
+       the mark, and a started segment is finished.
+     - tx_build unit test fence, top test fence_tx
+   * - R4-11
+     - A FENCE write lands while an enable commit is still applied, so a unit
+       sees the mark before its enable and clears it again. A commit that
+       keeps ENABLE set rewrites a fenced connection's entry.
+     - medium
+     - ero_ctl takes one write at a time and answers a mode command only when it
+       has finished, so a FENCE write waits for it. A commit that keeps ENABLE
+       set on a fenced connection is refused (REASON 8).
+     - register tests regs_fields, fence_idle
+   * - R4-12
+     - Parse's hold table keeps entries of a connection across a fence and
+       re-enable, so a CQE of the new association can be held on other
+       commands' data.
+     - medium
+     - None in this release. Listed as a known issue.
+     - none
+   * - R4-13
+     - A CAP_SQE cut by a fence after its first fragment never gets its last
+       fragment.
+     - medium
+     - The interface states it, and the queue logic drops the record when
+       firmware reports the connection fenced.
+     - none
+   * - R4-14
+     - The drop walk, the emitter's cuts of dropped jobs and the sweep take
+       cycles from other connections, against a claim that fences cost them
+       nothing.
+     - low
+     - The costs are stated in the unit sections.
+     - none

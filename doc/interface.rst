@@ -116,9 +116,11 @@ the receive buffer, including bytes it discards on a connection that is
 enabled, not fenced and not closed. A connection never holds more than G + K
 bytes of granted and unused credit and buffered records together. Credit
 beyond G, up to K, is lent from the shared pool only as the connection frees
-bytes, never with the enable. After the close flag has arrived the engine
-grants nothing more to that connection until it is enabled again, and bytes
-that leave the buffer or are discarded after it are retired without a grant.
+bytes, never with the enable. Once the close flag has reached the receive
+buffer (CLOSED is set), the engine grants nothing more to that connection
+until it is enabled again, and bytes that leave the buffer or are discarded
+after it are retired without a grant. A grant decided before that may still
+leave rxcr after the close was taken on rx.
 Bytes that arrive without credit are a protocol error of the TCP engine and are
 not checked.
 
@@ -421,46 +423,75 @@ Fencing
 -------
 
 A fence opens on a fatal event of an enabled connection, or when firmware
-writes the connection to FENCE while it is enabled and has no fence. A FENCE
-write for a connection that is disabled or already fenced is ignored. A
-connection has at most one fence from its enable to its disable.
+writes the connection to FENCE while it is enabled. A FENCE write or a fatal
+event of a connection that has had a fence since its enable opens nothing,
+and a FENCE write naming a disabled connection or an ID at or above ``CONNS``
+is ignored. The fence opens when the engine marks the connection, which
+happens at most P + 5 cycles after the fatal event is valid on its unit's
+error port or the FENCE write is taken, where P is the number of marks still
+waiting. CONN_STATUS.FENCING reads set from then on (it may rise up to P + 3
+cycles before the mark), and a FENCE write's response leaves only after its
+mark. The fault-FIFO entry carries the code of
+the event that opened the fence. When events of one connection meet in one
+cycle, the code of ingress wins over parse, parse over place, place over the
+transmit builder, and any of them over a FENCE write (``ERR_FENCE_CMD``).
 
-When the fence opens, the connection stops at once:
+Once the fence is open, the connection stops:
 
-- Every byte of the connection taken on rx after the fence opens is discarded.
-  For a FENCE write, that is every byte taken after the write's response. For
-  a fault, it is every byte after the PDU that raised it.
-- Intake returns the connection's new requests as CAP_FLUSHED.
-- Place starts no new write burst of the connection and passes none of its
-  records to cap or the exception queue more than 64 cycles after the fence
-  opens. Bursts already started finish their W beats.
-- The scheduler sends no new segment of the connection. A segment already
-  started on tx is finished.
+- Receive discards its bytes. For a FENCE write, that is every byte taken on
+  rx after the write's response. For a fault raised by ingress or parse, it
+  is every byte after the PDU that raised it. For a fault raised by place or
+  the transmit builder, PDUs taken before CONN_STATUS.FENCING reads set may
+  still be passed on or discarded.
+- A request whose last beat is taken on wr after the fence opens is returned
+  as CAP_FLUSHED and sets up no context.
+- Place commits no new write burst of the connection after the mark. Bursts it
+  committed before the mark are still issued on AW, behind the writes queued
+  ahead of them, and finish their W beats before the fence completes. No
+  received record of the connection reaches cap after 64 cycles in which cap
+  was ready, counted from the mark. A raw record of the connection that is
+  being written into the exception queue is dropped, and further beats of the
+  connection are discarded there until it is enabled again. A CAP_SQE whose
+  first fragments have left may end without its last fragment, and the queue
+  logic drops it when firmware reports the connection fenced.
+- No segment of the connection starts on tx after 64 cycles in which tx was
+  ready, counted from the mark. A segment that has started is finished.
 
-The fence then completes in the background. When it completes, no AXI
-transfer of the connection is outstanding, no context owned by it is valid,
-its records are gone from the receive buffer, each of its requests accepted
-on wr has been answered (CAP_WR_DONE for a request that was sent with NOTIFY,
-CAP_FLUSHED for every request dropped, sent in part or not at all), and its
-send window is zero. No byte of the connection leaves tx after it completes.
-The fault FIFO then gets a fence-complete entry with the connection and the
-code of the event that opened the fence (``ERR_FENCE_CMD`` for a FENCE write),
-and IRQ_STATUS.FAULT rises. Fences of different connections complete in any
-order, and each takes at most about 1,200 cycles once its writes, reads and
-extent fetches have returned.
+The fence then completes in the background. When it completes, no AXI transfer
+of the connection is outstanding, no context owned by it is valid, its records
+are gone from the receive buffer, and each of its requests accepted on wr has
+exactly one answer: CAP_WR_DONE for a request sent whole with NOTIFY,
+CAP_FLUSHED for one not sent whole, and nothing for one sent whole without
+NOTIFY. No byte of the connection leaves tx after it completes. The fault FIFO
+then gets the fence-complete entry and IRQ_STATUS.FAULT is set. Notices
+(CAP_WR_DONE, CAP_FLUSHED, CAP_RETRY) of the connection may leave cap until
+then.
 
-Data already placed before the fence opens stays placed. A record of the
-connection may still reach cap until the fence has been open 64 cycles, but
-no completion claims success for data that was not all placed.
+Fences complete one at a time, in any order. One fence takes about
+1,100 + 2 x POOL_CAP cycles once its connection's write responses, extent
+fetches and payload reads have returned, with cap and tx ready, plus a cycle
+for every 64 bytes the connection holds in the receive buffer (up to nine
+while the buffer's drain is busy). A fence whose AXI transfers never return holds back the completion of
+every later fence, though their marks and the stop above are not delayed.
 
-Credit granted and not yet used stays reserved through the fence. The
-connection's buffered bytes and every byte discarded after the fence are
-retired without a grant, and the close flag retires the rest. Once the fence
-has completed and the close flag has arrived, the connection holds no credit.
-Firmware then pops its fault entry and disables the connection, which returns
-its G to GUAR_FREE. An enable after that starts with fresh receive and
-transmit state, a zero window, cleared digest-error counters and a new grant
-of G.
+Data already placed before the fence opens stays placed, and no completion
+claims success for data that was not all placed. Credit granted and not yet
+used stays reserved through the fence. The connection's buffered bytes are
+retired without a grant when its lists are flushed, except the bytes of its
+two partly filled tail cells, which the close flag retires with the credit
+that never arrived. Every byte discarded after the fence is retired as it is
+parsed. CLOSED is set once the close flag has passed the
+receive pipeline to the buffer, which takes a few tens of cycles after the
+beat that carries it is taken. Once the fence has completed and CLOSED is
+set, the connection holds no credit. Firmware then pops its fault entry and
+disables the connection, which returns its G to GUAR_FREE. An enable after
+that starts with fresh receive and transmit state and cleared digest-error
+counters. Its grant of G follows the enable rules of "Receive stream", and no
+byte of it leaves tx before txcr credit that arrived after the enable.
+
+A commit that keeps ENABLE set on a connection that is FENCING or FENCED is
+refused, so between the fence and the disable the modes don't change. A
+reset ends every fence at once, with every connection disabled.
 
 Registers
 ---------
@@ -475,11 +506,11 @@ address    name             type  fields
 0x000      ID               RO    0x45524F31
 0x004      PARAMS           RO    CONNS (15..0), CONTEXTS / 16 (31..16)
 0x008      STATUS           RO    INIT_DONE (0)
-0x010      WR_CAP           RW    writes outstanding per connection, 1..32, reset 4
-0x014      BURST_MIN        RW    minimum write burst in bytes, reset 512
-0x018      QUANTUM          RW    DRR base quantum in bytes, reset 512
-0x01C      POOL_CAP         RW    work requests per connection in the pool, reset 64
-0x020      HOLD_CAP         RW    held completions per connection, reset 8
+0x010      WR_CAP           RW    writes outstanding per connection (5..0), 1..32, reset 4; other values are ignored
+0x014      BURST_MIN        RW    minimum write burst in bytes (12..0), reset 512
+0x018      QUANTUM          RW    DRR base quantum in bytes (15..0), reset 512
+0x01C      POOL_CAP         RW    work requests per connection in the pool (9..0), reset 64
+0x020      HOLD_CAP         RW    held completions per connection (6..0), reset 8
 0x100      MODE_CONN        RW    connection selected for mode access (9..0; bits at and above log2(CONNS) read as zero)
 0x104      MODE_CTRL        RW    ENABLE (0), ROLE (1, 1 = target), HDGST (2), DDGST (3), RX_PDA (12..8), TX_PDA (20..16), WEIGHT (27..24)
 0x108      MODE_MAXH2C      RW    maximum H2C data size in bytes (23..0)
@@ -488,8 +519,8 @@ address    name             type  fields
 0x114      MODE_G           RW    guaranteed share G in bytes (19..0), multiple of 64
 0x118      MODE_K           RW    cap K in bytes (19..0), multiple of 64
 0x11C      MODE_CMD         RW    write 1: commit the staged fields to MODE_CONN; write 2: load MODE_CONN's entry into the staged fields. Read: BUSY (0), REFUSED (1), REASON (7..4)
-0x120      GUAR_FREE        RO    bytes of the buffer not yet given out as G
-0x124      FENCE            WO    connection to fence (9..0)
+0x120      GUAR_FREE        RO    bytes of the buffer not yet given out as G (19..0)
+0x124      FENCE            WO    connection to fence (9..0); held while a mode command runs
 0x128      CONN_STATUS      RO    MODE_CONN's connection: ENABLED (0), FENCING (1), FENCED (2), CLOSED (3), REPORTED (4)
 0x12C      DIGEST_ERRS      RO    MODE_CONN's connection: header digest errors (15..0), data digest errors (31..16)
 0x140      FAULT_STATUS     RO    entries in the fault FIFO (10..0)
@@ -510,18 +541,21 @@ address    name             type  fields
 ``o_irq`` is high while any bit of IRQ_STATUS is set together with its
 enable. It follows the status one cycle later.
 
-CONN_STATUS shows the connection selected in MODE_CONN. FENCING is set
-while its fence is open and FENCED once it has completed, CLOSED once the close
-flag has arrived since the enable, and REPORTED while its fence-complete entry
-is in the fault FIFO. All four clear when the connection is enabled.
+CONN_STATUS shows the connection selected in MODE_CONN. FENCING is set from
+the mark until the fence completes, and FENCED from then until the next
+enable, so the two are never set together. CLOSED is set once the close flag
+has reached the buffer since the enable, and REPORTED while the connection's
+fence-complete entry is in the fault FIFO. All four clear at an enable.
 DIGEST_ERRS counts ERR_HDGST and ERR_DDGST events of that connection, each
 saturating at 65,535, and is cleared when the connection is enabled. It is
 backed by RAM, so a read waits for the init sweep. The fault FIFO holds 1,024
 entries and can't overflow, because a connection has at most one entry in it.
 
 The error log holds 64 entries. Each entry is one event of the table in
-"Errors and faults", with the code of ``err_code_e``. A report that finds the
-log full is counted in ERR_OVERFLOW and dropped.
+"Errors and faults", with the code of ``err_code_e``. The log takes one report
+a cycle, and each unit's reports wait for it in a queue of four. A report that
+finds the log full, or its unit's queue full, is counted in ERR_OVERFLOW and
+dropped.
 
 The exception queue holds 16 raw records. A raw record of a PDU with PLEN
 bytes is n = min(PLEN, 256) bytes long, and EXQ_STATUS shows n as its length:
@@ -555,9 +589,12 @@ REASON    cause
 3         the connection is being enabled and GUAR_FREE is less than its G
 4         an alignment code other than 0, 1, 3, 7, 15 or 31
 5         WEIGHT zero, or MSS below 128
-6         ENABLE cleared on an enabled connection that is not FENCED and CLOSED, or is REPORTED
+6         ENABLE cleared on an enabled connection unless it is FENCED, CLOSED and not REPORTED
 7         MODE_MAXH2C below 4,096 or not a multiple of 4
+8         ENABLE kept set on an enabled connection that is FENCING or FENCED
 ========  ===================================================================
+
+When several causes apply, REASON gives the lowest of them.
 
 A commit that keeps ENABLE set may change every field but the role, G and K.
 An enabled connection's G stays given out until it is disabled.

@@ -18,16 +18,18 @@ capsules to the NVMe queue logic, and builds and schedules outgoing PDUs.
                  |   v                                      ^                      |
   txcr --------->| tx_sched -> tx_build (plan, reads, emit) -+-> crc -> tx ---------|--> tx
                  |                 '--(payload reads)--> axi_rd_mux <--(extents)----|<-> axi reads
-  axil <-------->| ctl: registers, mode table, error log, exception queue          |--> irq
+  axil <-------->| ctl: registers, mode table, error log, exception queue,         |--> irq
+                 |      fence engine (fence bus to every unit), fault FIFO, counters |
                  +-----------------------------------------------------------------+
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, records, work
-requests, transmit behaviour, registers, ordering and error rules),
+requests, transmit behaviour, errors, fencing, registers, ordering rules),
 `architecture.rst` (units, slices, record formats, the receive buffer and its
-credit, the transmit scheduler and builder, the capsule latency budget) and
-`design_review.rst` (the cases the design was checked against and what covers
-each).
+credit, the transmit scheduler and builder, the fence bus, the capsule latency
+budget) and `design_review.rst` (the cases the design was checked against and
+what covers each). Software sees the block through the register header
+`sw/ero_regs.h`, which the `reg_header` test checks against the RTL.
 
 ## Status
 
@@ -43,16 +45,24 @@ on.
   the connection's data alignment. Payload is read over AXI4 into a landing
   buffer, connections share tx by deficit round-robin under their send window
   and MSS, and a stalled read holds back only its own connection.
+- Errors and fencing: a fatal event or a FENCE write stops the connection at
+  once (receive discards its bytes, place and the scheduler stop, intake
+  returns its requests as CAP_FLUSHED), and a fence sequence then quiesces
+  place and intake, flushes the connection's buffer lists, sweeps the context
+  table and drops its transmit requests, jobs and window, before a
+  fence-complete entry goes to the 1,024-entry fault FIFO. The connection can
+  then be disabled and enabled again with fresh state. Data digest errors,
+  data outside a context and AXI write errors fail the command and the
+  connection continues.
+- Registers: the full map of the specification, with per-connection fence and
+  close status, digest-error counters, the error log, the exception queue and
+  the interrupt.
 - The transmitted stream and the receive stimulus decode in tshark's NVMe/TCP
   dissector with both digests verified (`make pcap`).
 
-Every unit has run at the top level. Unit testbenches exist for ingress, CRC,
-the receive buffer, placement, the transmit scheduler and the transmit builder.
-
-Not built yet: fencing and the fault report FIFO, per-connection digest-error
-counters, disabling a connection (refused in this release), and the reaction
-to an AXI read error beyond logging it and holding back the connection's
-transmit job.
+Every unit runs at the top level. Unit testbenches exist for ingress, CRC,
+the receive buffer, placement, the transmit scheduler and the transmit builder
+(which also holds intake and the scheduler).
 
 ## Running
 
@@ -75,6 +85,9 @@ The commands of the team's simulator and synthesis tool sit in `tools/` (see
 | ingress, 4 KiB and 128 KiB data PDUs in 1,448-byte segments, both digests | 1.0000 beats a cycle, no stall | `make test` (rx_ingress unit test) |
 | ingress, back-to-back 28-byte CapsuleResp with header digest | 1.77 PDUs a cycle | `make test` (rx_ingress unit test) |
 | place alone, back-to-back short capsules | 1.28 to 1.33 capsules a cycle | `make test` (place unit test) |
+| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.578 beats a cycle, target one (missed); credit, not the buffer, now leaves rx idle | `make test` (top test rx_rate_full) |
+| receive, back-to-back CapsuleResp with header digest | 0.777 PDUs a cycle on rx and cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
+| receive, one connection's write responses and reads withheld | others' rate +0.5% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
 | capsule latency, idle engine | 30 to 36 cycles, limit 24 (missed) | `make test` (top tests cqe, ddgst, split, hold, latency: "capsule latency max") |
 | capsule latency, 256 connections of data load | up to 1,316 cycles (CAP_SQE with 4 KiB in-capsule data), 78 for CAP_CQE and CAP_R2T, limit 24 (missed) | `make test` (top test latency_full) |
 | capsule latency budget per unit | receive buffer at most 4 cycles (row 4); parse 3 (row 2); place 11 from the ready bit to cap (rows 9 and 2) | `make test` (rx_buf_latency, assertion in parse, place unit test) |
@@ -84,51 +97,77 @@ The commands of the team's simulator and synthesis tool sit in `tools/` (see
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
 | whole design at full size, slow corner, 3.0 ns | setup met: layout estimate +578 ps (period 2,422 ps), netlist +267 ps; 975,104 cells, 685,465 um2 | `make synth` |
 | worst netlist slack per unit inside the whole design | tx_build +267, ingress +297, parse +321, rx_buf +412, tx_sched +518, place +558, intake +635, crc +944, ctl +946, merges +1,646 or more (ps) | `make synth` |
-| scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), covers (depth 24): all pass | `make formal` |
-
-The receive-throughput and receive host-stall targets have no top-level test
-yet; the receive rate of ingress alone is in the table.
+| scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
+| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation, reservation within G + K, pool and shares within the buffer, fence and close rules (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers reach a fenced connection with unused credit at step 30; flush with close and a freed-then-regranted connection are first reached at step 36, beyond the bound, and lending beyond G is not reached | `make formal` |
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/known_issues.txt`. Missing
-features, missed targets and weaknesses:
+Failing tests are listed with their reasons in `dv/known_issues.txt`. Missed
+targets, limits and weaknesses:
 
 - Capsule latency misses its 24-cycle limit: 30 to 36 cycles on an idle
   engine, and up to 1,316 cycles for long command capsules under the
   256-connection data load. Ingress and parse take more than their rows of the
   budget, and place does not yet read control lists without a status, which
-  the receive buffer now offers.
-- Transmit of 4 KiB data PDUs reaches 0.88 to 0.91 beats a cycle, not one: the
-  emitter takes one chunk a cycle, and every header area, data digest and
-  landing cell a segment touches takes a chunk.
-- Under the 256-connection load, an earlier run saw a write burst end inside a
+  the receive buffer offers.
+- Receive rate over 256 connections reaches 0.578 beats a cycle, not one. The
+  buffer's input no longer stalls rx much (readable events now merge), and the
+  rest is credit: at full size 256 connections share 128 KiB of G and K, so
+  most can't hold credit for a whole 1,448-byte segment and the TCP engine
+  model often has nothing to send. Back-to-back CapsuleResp pass at 0.777 a
+  cycle, below one.
+- Transmit of 4 KiB data PDUs reaches 0.88 to 0.91 beats a cycle at the top
+  and 0.936 in the builder's unit test, not one: the emitter takes one chunk a
+  cycle, and every header area, data digest and landing cell a segment
+  touches takes a chunk.
+- With G 256 and K 1,536 over 256 connections, 21 write bursts ended inside a
   64-byte block while the connection's granted credit was still arriving. The
   receive buffer's all-arrived flag is read about 10 cycles before the burst,
   and the specification does not yet say at which cycle that condition is
   judged.
+- Fences complete one at a time, so a connection whose host never answers
+  its writes or reads holds back the completion (not the stop) of every later
+  fence (review case R4-01).
+- A grant that waits on rxcr while the TCP engine holds ready low is not
+  withdrawn by a fence, so after a fast fence, disable and enable it can leave
+  with the new grant (R4-04).
+- Parse's hold table keeps entries across a fence and a new enable, so a CQE
+  of the new association can wait on other commands' data (R4-12). A CAP_SQE
+  cut by a fence after its first fragment ends without a last fragment
+  (R4-13), as the specification states.
 - The specification leaves open: how far pool credit beyond G is lent at the
-  first free (a later connection's G can wait on idle borrowers), a C2HData
-  with SUCCESS that carries less than its context's length, and whether the
-  zero CID bits at reduced sizes apply to received PDUs.
-- Not built: fencing (so a faulted connection's later bytes are discarded but
-  its contexts are not swept), fault reports, digest-error counters,
-  connection disable, the reaction to an AXI read error.
-- No test yet injects an AXI read error, drives back-to-back one-beat requests
-  at the pool limit, or runs nine windowless connections at the reset pool cap
-  (review cases R3-02, R3-08, R3-09 are covered by assertions or by the
-  specification only).
+  first free (a later connection's enable can wait on idle borrowers), a
+  C2HData with SUCCESS that carries less than its context's length, and
+  whether the zero CID bits at reduced sizes apply to received PDUs.
+- Weak checks found by planted faults on copies: the builder's wait for its
+  output to drain before acknowledging a transmit drop, and place's quiesce
+  waits on its record-end queue and W output register, are not caught by any
+  test. No test drives back-to-back one-beat requests at the pool limit
+  (review case R3-09).
 - A weighted-share check with four connections in the transmit builder's unit
   testbench showed equal shares and was removed without finding the cause; the
   32-connection fairness tests at the top level pass.
+- The testbench reads `o_irq` by a hierarchical reference from the register
+  tests, because the environment has no interface for it.
 - tshark's NVMe/TCP dissector ignores PDO, so the capture check runs with
   transmit alignment code 0.
-- Mutants (`dv/mutants.tsv`, deliberate test bugs run on copies): 26 of the 30
-  rows are drawn, for CRC, ingress, the receive buffer, place, the scheduler,
-  the builder and intake. 23 are killed, M003 and M008 survive with written
-  waivers (M008's invariant was proved with SymbiYosys, not with eqy or mcy),
-  and M013 was proved equivalent with eqy, whose setup is not kept in the
-  repository. The shares of parse (3 rows) and the register block (1 row) are
-  not drawn, because neither has tests of its own.
-- Coverage, the receive buffer's credit proof, layout (`make pnr`) and
-  equivalence checks are not set up yet.
+- Files over about 600 lines of logic: `ero_rx_buf_drain` (about 1,060, with
+  the fence flush walker), `ero_rx_buf_credit` (about 700), `ero_place` (875,
+  about half of it port connections), `ero_tx_intake` (624) and
+  `ero_tx_build_plan` (612).
+- Mutants (`dv/mutants.tsv`, deliberate test bugs run on copies): all 30 rows
+  are drawn. `make mutants` runs the 29 rows of every unit but the register
+  block: 26 are killed, M003 and M008 survive with written waivers (M008's
+  invariant was proved with SymbiYosys, not with eqy or mcy), and M013 was
+  proved equivalent with eqy, whose setup is not kept in the repository. The
+  register block's one row, M030 (the reset value of the configuration
+  register that the units read only with its valid), survives top_regs_fields
+  and is left out of `make mutants` until a test or an equivalence proof
+  covers it. Parse's M028 and M029 were killed by invariants asserted for
+  them (a carried record end has bytes, the hold table's sweep covers every
+  entry).
+- The synthesis figures in the table are from the design before fencing.
+  The fence logic (the fence engine's per-connection state, the fenced-bit
+  lookups in place's planner and capsule stages, the builder's drop path) has
+  not been timed yet.
+- Coverage, layout (`make pnr`) and equivalence checks are not set up yet.
