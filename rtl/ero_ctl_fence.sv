@@ -102,7 +102,7 @@ module ero_ctl_fence
   logic [CONNS-1:0] fenced_r;
   logic [CONNS-1:0] closed_r;
   logic [CONNS-1:0] reported_r;  // fence-complete entry in the fault FIFO
-  err_code_e code_r[CONNS];  // code of the event that opened the fence
+  err_code_e [CONNS-1:0] code_r;  // code of the event that opened the fence, in flops
 
   // FATAL EVENTS
   // Taken one cycle late, straight from the error ports, so that a full log never loses one.
