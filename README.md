@@ -95,10 +95,22 @@ The commands of the team's simulator and synthesis tool sit in `tools/` (see
 | transmit, back-to-back CapsuleResp with header digest | 0.79 to 0.80 PDUs a cycle at the top, 0.67 in the builder's unit test (target 0.5) | `make test` (top test tx_rate, unit test tx_build_rate_resp) |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
-| whole design at full size, slow corner, 3.0 ns | setup met: layout estimate +578 ps (period 2,422 ps), netlist +267 ps; 975,104 cells, 685,465 um2 | `make synth` |
-| worst netlist slack per unit inside the whole design | tx_build +267, ingress +297, parse +321, rx_buf +412, tx_sched +518, place +558, intake +635, crc +944, ctl +946, merges +1,646 or more (ps) | `make synth` |
+| whole design at full size, slow corner, 3.0 ns | setup met: layout estimate +525 ps (period 2,475 ps), netlist +22 ps; 1,186,616 cells, 723,094 um2 | `make synth` |
+| worst netlist slack per unit inside the whole design | tx_build +22, parse +344, tx_sched +462, intake +474, ingress +491, rx_buf +525, place +535, ctl +624, crc +1,120, merges +1,702 or more (ps) | `make synth` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
 | receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation, reservation within G + K, pool and shares within the buffer, fence and close rules (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers reach a fenced connection with unused credit at step 30; flush with close and a freed-then-regranted connection are first reached at step 36, beyond the bound, and lending beyond G is not reached | `make formal` |
+
+The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
+
+| start | end | slack (ps) |
+| --- | --- | --- |
+| `u_tx_build/u_plan.p_state_r[166]` | `u_tx_build/u_plan.p_fenced_r` | 22.4 |
+| `u_tx_build/u_plan.p_state_r[166]` | build state RAM write data, bit 60, each of the 8 macro rows | 183.2 |
+| `u_tx_build/u_plan.p_state_r[166]` | `u_tx_build/u_jobs.match_r[56]` | 196.6 |
+
+The layout estimate's worst paths end at `o_axi_rready` (0 ps at the estimate's
+period of 2,475 ps), the planner's fenced flag (+50 ps) and parse's packer job
+register (+75 ps).
 
 ## Known issues
 
@@ -166,8 +178,8 @@ targets, limits and weaknesses:
   covers it. Parse's M028 and M029 were killed by invariants asserted for
   them (a carried record end has bytes, the hold table's sweep covers every
   entry).
-- The synthesis figures in the table are from the design before fencing.
-  The fence logic (the fence engine's per-connection state, the fenced-bit
-  lookups in place's planner and capsule stages, the builder's drop path) has
-  not been timed yet.
+- Timing is met with a thin margin in the transmit builder: its planner's
+  path from the build state to its fenced flag has 22 ps of netlist slack
+  (`make synth`), and synthesis warns that a source index of the error log's
+  merge could pass the end of its vector (it can't with four sources).
 - Coverage, layout (`make pnr`) and equivalence checks are not set up yet.
