@@ -53,7 +53,7 @@ module ero_ctl
     // Fencing
     output fence_cmd_t                  o_fence,
     input  logic       [FENCE_ACKS-1:0] i_fence_ack,
-    input  logic                        i_close_valid,  // close flag taken on rx
+    input  logic                        i_close_valid,  // close flag applied by the buffer
     input  logic       [ CONN_ID_W-1:0] i_close_conn,
 
     input  logic i_units_init_done,

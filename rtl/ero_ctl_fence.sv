@@ -24,7 +24,7 @@ module ero_ctl_fence
     input logic [CONN_W-1:0] i_commit_conn,
     input logic              i_commit_enable,
 
-    // Close flag taken on rx
+    // Close flags applied by the receive buffer
     input logic                 i_close_valid,
     input logic [CONN_ID_W-1:0] i_close_conn,
 
