@@ -903,9 +903,20 @@ RAMs
 ----
 
 Every RAM sits behind ``ero_ram_sp`` (single port) or ``ero_ram_1r1w``
-(one read, one write). Read data is valid one cycle after the address. The
-ASAP7 mapping uses the platform's single-port fakeram macros without write
-mask and the one-read-one-write fakeregfile.
+(one read, one write). Read data is valid one cycle after the address and
+holds until the next read (``i_en`` or ``i_re``), so a reader may take the word
+in any later cycle. A read of the address written in the same cycle returns
+the old word. The ASAP7 mapping uses the platform's single-port fakeram macros
+without write mask and the one-read-one-write fakeregfile.
+
+The macros give no such hold. Their read data is valid only in the cycle after
+an enabled read, and the platform's models drive X in every other cycle. The
+wrapper of the macro build therefore captures the word in that cycle and
+drives its output from the capture register afterwards, with the output mux
+selected by a register. The project's macro models are as pessimistic (X, or an
+inverted word under Verilator, in a cycle that does not follow a read), and
+``make test`` runs the top on them (``top_random_macros``,
+``top_tx_pdus_macros``).
 
 Protocol models
 ---------------

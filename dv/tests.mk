@@ -24,6 +24,10 @@ TESTS += top_split:tb_top:dv/tb/tb_top_small.f:1:+test=split,random-start=ero_to
 TESTS += top_plen0:tb_top:dv/tb/tb_top_small.f:1:+test=plen0,random-start=ero_top
 TESTS += top_random:tb_top:dv/tb/tb_top_small.f:1,2:+test=random,random-start=ero_top
 TESTS += top_random_full:tb_top:dv/tb/tb_top_full.f:1:+test=random,random-start=ero_top
+# The same traffic on RAMs tiled from the ASAP7 macros, whose models keep no read data beyond the
+# cycle after a read
+TESTS += top_random_macros:tb_top:dv/tb/tb_top_small_macros.f:1:+test=random,random-start=ero_top
+TESTS += top_tx_pdus_macros:tb_top:dv/tb/tb_top_small_macros.f:1:+test=tx_pdus
 TESTS += top_reset:tb_top:dv/tb/tb_top_small.f:1:+test=reset,random-start=ero_top
 TESTS += top_latency:tb_top:dv/tb/tb_top_small.f:1:+test=latency,random-start=ero_top
 TESTS += top_latency_full:tb_top:dv/tb/tb_top_full.f:1:+test=latency,random-start=ero_top

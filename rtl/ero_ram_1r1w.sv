@@ -153,7 +153,20 @@ module ero_ram_1r1w #(
       end
     end
 
-    assign o_rdata = rdata[WIDTH-1:0];
+    // READ HOLD
+    // The macros drive their read data only in the cycle after a read, so the word is captured
+    // then and held here until the next read.
+    logic             read_valid_r;  // not reset, the word is undefined before the first read
+    logic [WIDTH-1:0] held_rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      read_valid_r <= i_re;
+      if (read_valid_r) begin
+        held_rdata_r <= rdata[WIDTH-1:0];
+      end
+    end
+
+    assign o_rdata = read_valid_r ? rdata[WIDTH-1:0] : held_rdata_r;
 
   end
 `else

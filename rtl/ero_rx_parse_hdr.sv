@@ -70,8 +70,6 @@ module ero_rx_parse_hdr
   logic is_h2c;
   logic is_c2h;
   logic is_r2t;
-  logic is_ic;
-  logic is_term;
   logic is_data;
   logic is_raw;
 
@@ -80,8 +78,6 @@ module ero_rx_parse_hdr
   assign is_h2c  = pdu_type == PDU_H2C_DATA;
   assign is_c2h  = pdu_type == PDU_C2H_DATA;
   assign is_r2t  = pdu_type == PDU_R2T;
-  assign is_ic   = pdu_type == PDU_IC_REQ || pdu_type == PDU_IC_RESP;
-  assign is_term = pdu_type == PDU_H2C_TERM_REQ || pdu_type == PDU_C2H_TERM_REQ;
   assign is_data = is_h2c || is_c2h;
   assign is_raw  = !(is_cmd || is_resp || is_data || is_r2t);
 
@@ -95,14 +91,7 @@ module ero_rx_parse_hdr
   logic cmd_has_data;
   logic has_data;
 
-  always_comb begin
-    hlen_expected = 8'(HLEN_DATA);
-    if (is_cmd) begin
-      hlen_expected = 8'(HLEN_CMD);
-    end else if (is_ic) begin
-      hlen_expected = 8'(HLEN_IC);
-    end
-  end
+  assign hlen_expected = is_cmd ? 8'(HLEN_CMD) : 8'(HLEN_DATA);
 
   always_comb begin
     if (is_cmd) begin
@@ -130,7 +119,8 @@ module ero_rx_parse_hdr
   logic icd_ok;
   logic flag_rules_ok;
 
-  assign hdgst_ok = !i_has_hdgst || i_digest_ok;
+  // Raw types pass on with their digest as received
+  assign hdgst_ok = is_raw || !i_has_hdgst || i_digest_ok;
 
   always_comb begin
     if (i_cfg.role == ROLE_INITIATOR) begin
@@ -140,7 +130,7 @@ module ero_rx_parse_hdr
     end
   end
 
-  assign hlen_ok = (is_raw && !is_ic && !is_term) || hlen == hlen_expected;
+  assign hlen_ok = is_raw || hlen == hlen_expected;
 
   always_comb begin
     digest_flags_ok = hdgstf == i_cfg.hdgst;

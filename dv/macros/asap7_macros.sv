@@ -1,7 +1,17 @@
 // Simulation models of the ASAP7 fakeram and fakeregfile macros that the RAM wrappers use.
 
+// READ DATA WHEN NOT READ
+// The macros promise read data only in the cycle after an enabled read. The models drive X in the
+// other cycles, as the platform's fakeram models do, and under Verilator, which has no X, they
+// invert the word every such cycle, so a reader that relies on a hold sees a wrong word.
+`ifdef VERILATOR
+`define ASAP7_MODEL_UNREAD(word) (~(word))
+`else
+`define ASAP7_MODEL_UNREAD(word) ('x)
+`endif
+
 // SINGLE-PORT MODEL
-// Read-first, and the read data holds while ce_in is low.
+// Read-first.
 module asap7_fakeram_model #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32
@@ -22,6 +32,8 @@ module asap7_fakeram_model #(
         memory[addr_in] <= wd_in;
       end
       rd_out <= memory[addr_in];
+    end else begin
+      rd_out <= `ASAP7_MODEL_UNREAD(rd_out);
     end
   end
 
@@ -55,6 +67,8 @@ module asap7_fakeregfile_model #(
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= `ASAP7_MODEL_UNREAD(rdata_out);
     end
   end
 
@@ -309,3 +323,5 @@ module fakeregfile_32x46 (
       .wmask_in (wmask_in)
   );
 endmodule
+
+`undef ASAP7_MODEL_UNREAD

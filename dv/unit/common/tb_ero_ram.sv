@@ -36,6 +36,7 @@ module tb_ero_ram;
   logic [CONFIGS-1:0] done;
   int errors[CONFIGS];
   int checked_reads[CONFIGS];
+  int held_checks[CONFIGS];
   int collisions[CONFIGS];
 
   // CHECKERS
@@ -50,6 +51,7 @@ module tb_ero_ram;
         .o_done         (done[index]),
         .o_errors       (errors[index]),
         .o_checked_reads(checked_reads[index]),
+        .o_held_checks  (held_checks[index]),
         .o_collisions   (collisions[index])
     );
   end
@@ -69,19 +71,23 @@ module tb_ero_ram;
   initial begin
     int total_errors;
     int total_reads;
+    int total_held;
     int total_collisions;
     int seed;
     wait (&done);
     total_errors = 0;
     total_reads = 0;
+    total_held = 0;
     total_collisions = 0;
     for (int index = 0; index < CONFIGS; index++) begin
       total_errors += errors[index];
       total_reads += checked_reads[index];
+      total_held += held_checks[index];
       total_collisions += collisions[index];
-      if (checked_reads[index] < CYCLES / 4 || collisions[index] == 0) begin
-        $display("ERROR configuration %0d checked %0d reads and %0d collisions", index,
-                 checked_reads[index], collisions[index]);
+      if (checked_reads[index] < CYCLES / 4 || held_checks[index] < CYCLES / 8 ||
+          collisions[index] == 0) begin
+        $display("ERROR configuration %0d checked %0d reads, %0d held words and %0d collisions",
+                 index, checked_reads[index], held_checks[index], collisions[index]);
         total_errors++;
       end
     end
@@ -93,8 +99,8 @@ module tb_ero_ram;
       $fatal(1, "failed");
     end
     $display(
-        "PASS tb_ero_ram: %0d RAMs (%s), %0d reads checked, %0d same-address collisions, seed %0d",
-        CONFIGS, MODELS, total_reads, total_collisions, seed);
+        "PASS tb_ero_ram: %0d RAMs (%s), %0d reads checked (%0d on held words), %0d same-address collisions, seed %0d",
+        CONFIGS, MODELS, total_reads, total_held, total_collisions, seed);
     $finish;
   end
 

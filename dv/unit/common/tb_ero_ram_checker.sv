@@ -10,6 +10,7 @@ module tb_ero_ram_checker #(
     output logic o_done,
     output int   o_errors,
     output int   o_checked_reads,
+    output int   o_held_checks,
     output int   o_collisions
 );
 
@@ -56,6 +57,9 @@ module tb_ero_ram_checker #(
   bit written[DEPTH];
   logic [WIDTH-1:0] expected;
   bit expected_known;
+  bit read_before;
+  bit quiet;
+  logic [ADDR_WIDTH-1:0] held_addr;
   longint cycle;
 
   // Draw most addresses from a few hot words so reads meet recent writes.
@@ -70,6 +74,7 @@ module tb_ero_ram_checker #(
     o_done = 1'b0;
     o_errors = 0;
     o_checked_reads = 0;
+    o_held_checks = 0;
     o_collisions = 0;
     read_enable = 1'b0;
     write_enable = 1'b0;
@@ -78,6 +83,8 @@ module tb_ero_ram_checker #(
     write_data = '0;
     expected = '0;
     expected_known = 1'b0;
+    read_before = 1'b0;
+    held_addr = '0;
     cycle = 0;
 
     while (cycle < longint'(CYCLES)) begin
@@ -87,6 +94,9 @@ module tb_ero_ram_checker #(
       // CHECK READ DATA
       if (expected_known) begin
         o_checked_reads++;
+        if (!read_before) begin
+          o_held_checks++;
+        end
         if (read_data !== expected) begin
           o_errors++;
           $display("ERROR %m cycle %0d: read %h expected %h", cycle, read_data, expected);
@@ -98,10 +108,15 @@ module tb_ero_ram_checker #(
       end
 
       // DRIVE
-      read_enable = $urandom_range(3) != 0;
+      // Quiet stretches hold the last word for several cycles, while writes may hit its address.
+      quiet = (cycle / 32) % 4 == 3;
+      read_enable = quiet ? $urandom_range(7) == 0 : $urandom_range(3) != 0;
       write_enable = $urandom_range(1) == 0;
       read_addr = draw_addr();
       write_addr = ($urandom_range(3) == 0) ? read_addr : draw_addr();
+      if (quiet && $urandom_range(1) == 0) begin
+        write_addr = held_addr;
+      end
       write_data = WIDTH'({$urandom, $urandom});
       if (!TWO_PORT) begin
         write_enable = write_enable && read_enable;
@@ -110,7 +125,9 @@ module tb_ero_ram_checker #(
 
       // PREDICT
       // Both wrappers return the word as it was before a write in the same cycle.
+      read_before = read_enable;
       if (read_enable) begin
+        held_addr = read_addr;
         expected = model[read_addr];
         expected_known = written[read_addr];
         if (write_enable && write_addr == read_addr && written[read_addr]) begin
