@@ -21,16 +21,18 @@ Clock and reset
 
 There is one clock, ``i_clk`` (333 MHz), and one synchronous active-low
 reset, ``i_rst_n``. All ports, the AXI4-Lite port included, are synchronous to
-``i_clk``. A reset clears all control state and every queue. RAM contents are
-not reset. Instead an init sweep runs after reset and clears the
-per-connection tables and the context table. It takes at most 4,160 cycles
-at any size. While reset is asserted and until the sweep ends, no stream port
-accepts a transfer (every ready is low, every valid is low), no AXI request is
-issued, and AXI4-Lite accesses to registers backed by RAM (the mode table and
-the per-connection counters) are held until the sweep ends. The other
-registers answer from the first cycle after reset. ``STATUS.INIT_DONE`` shows
-the end of the sweep. After reset every connection is disabled and every
-context invalid.
+``i_clk``. The units take ``i_rst_n`` without a register, so the engine is
+reset at each rising edge at which ``i_rst_n`` is low. A reset clears all
+control state and every queue. RAM contents are not reset. Instead an init
+sweep runs after reset and clears the per-connection tables and the context
+table. It takes at most 4,160 cycles at any size. While reset is asserted,
+the ready and valid signals of all ports are low, AXI4 and AXI4-Lite
+included. Until the sweep ends, no stream port accepts a transfer (every ready
+is low, every valid is low), no AXI request is issued, and AXI4-Lite accesses
+to registers backed by RAM (the mode table and the per-connection counters)
+are held. The other registers answer from the first cycle after reset.
+``STATUS.INIT_DONE`` shows the end of the sweep. After reset every connection
+is disabled and every context invalid.
 
 Parameters
 ----------

@@ -132,8 +132,9 @@ module ero_top
   logic slice_credit;
   logic rx_tready;
 
-  // Nothing is taken before every table is initialised.
-  assign o_rx_tready = rx_tready && init_done;
+  // Nothing is taken before every table is initialised. Every ready and valid of the ports is low
+  // while i_rst_n is low, because the units drop what they hold or take at the next edge.
+  assign o_rx_tready = rx_tready && init_done && i_rst_n;
 
   ero_rx_ingress #(
       .CONNS(CONNS)
@@ -247,7 +248,7 @@ module ero_top
   rxb_need_t need;
   logic rxcr_valid;
 
-  assign o_rxcr_valid = rxcr_valid;
+  assign o_rxcr_valid = rxcr_valid && i_rst_n;
 
   ero_rx_buf #(
       .CONNS      (CONNS),
@@ -311,6 +312,13 @@ module ero_top
   logic [1:0] place_arburst_unused;
   logic place_rvalid;
   logic place_rready;
+  logic axi_awvalid;
+  logic axi_wvalid;
+  logic axi_bready;
+
+  assign o_axi_awvalid = axi_awvalid && i_rst_n;
+  assign o_axi_wvalid  = axi_wvalid && i_rst_n;
+  assign o_axi_bready  = axi_bready && i_rst_n;
 
   ero_place #(
       .CONNS   (CONNS),
@@ -332,20 +340,20 @@ module ero_top
       .i_rd         (rd_beat),
       .o_need_valid (need_valid),
       .o_need       (need),
-      .o_axi_awvalid(o_axi_awvalid),
+      .o_axi_awvalid(axi_awvalid),
       .i_axi_awready(i_axi_awready),
       .o_axi_awid   (o_axi_awid),
       .o_axi_awaddr (o_axi_awaddr),
       .o_axi_awlen  (o_axi_awlen),
       .o_axi_awsize (o_axi_awsize),
       .o_axi_awburst(o_axi_awburst),
-      .o_axi_wvalid (o_axi_wvalid),
+      .o_axi_wvalid (axi_wvalid),
       .i_axi_wready (i_axi_wready),
       .o_axi_wdata  (o_axi_wdata),
       .o_axi_wstrb  (o_axi_wstrb),
       .o_axi_wlast  (o_axi_wlast),
       .i_axi_bvalid (i_axi_bvalid),
-      .o_axi_bready (o_axi_bready),
+      .o_axi_bready (axi_bready),
       .i_axi_bid    (i_axi_bid),
       .i_axi_bresp  (i_axi_bresp),
       .o_axi_arvalid(place_arvalid),
@@ -410,7 +418,7 @@ module ero_top
   logic [CONN_ID_W-1:0] retire_conn;
   logic [TXB_ENTRY_W-1:0] retire_entry;
 
-  assign o_wr_tready = wr_tready && init_done;
+  assign o_wr_tready = wr_tready && init_done && i_rst_n;
 
   ero_tx_intake #(
       .CONNS(CONNS)
@@ -472,7 +480,7 @@ module ero_top
   logic txcr_ready;
 
   // No window credit is taken before every table is initialised.
-  assign o_txcr_ready = txcr_ready && init_done;
+  assign o_txcr_ready = txcr_ready && init_done && i_rst_n;
 
   ero_tx_sched #(
       .CONNS(CONNS)
@@ -516,6 +524,9 @@ module ero_top
   logic build_ntc_valid;
   logic build_ntc_ready;
   notice_t build_ntc;
+  logic tx_tvalid;
+
+  assign o_tx_tvalid = tx_tvalid && i_rst_n;
 
   ero_tx_build #(
       .CONNS       (CONNS),
@@ -567,7 +578,7 @@ module ero_top
       .i_axi_rdata   (i_axi_rdata),
       .i_axi_rresp   (i_axi_rresp),
       .i_axi_rlast   (i_axi_rlast),
-      .o_tx_tvalid   (o_tx_tvalid),
+      .o_tx_tvalid   (tx_tvalid),
       .i_tx_tready   (i_tx_tready),
       .o_tx_tdata    (o_tx_tdata),
       .o_tx_tkeep    (o_tx_tkeep),
@@ -584,6 +595,12 @@ module ero_top
   );
 
   // AXI READ CHANNELS
+  logic axi_arvalid;
+  logic axi_rready;
+
+  assign o_axi_arvalid = axi_arvalid && i_rst_n;
+  assign o_axi_rready  = axi_rready && i_rst_n;
+
   ero_axi_rd_mux u_axi_rd_mux (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -601,13 +618,13 @@ module ero_top
       .i_build_arlen  (build_arlen),
       .o_build_rvalid (build_rvalid),
       .i_build_rready (build_rready),
-      .o_axi_arvalid  (o_axi_arvalid),
+      .o_axi_arvalid  (axi_arvalid),
       .i_axi_arready  (i_axi_arready),
       .o_axi_arid     (o_axi_arid),
       .o_axi_araddr   (o_axi_araddr),
       .o_axi_arlen    (o_axi_arlen),
       .i_axi_rvalid   (i_axi_rvalid),
-      .o_axi_rready   (o_axi_rready),
+      .o_axi_rready   (axi_rready),
       .i_axi_rid      (i_axi_rid)
   );
 
@@ -637,6 +654,10 @@ module ero_top
   );
 
   // CAPSULE PORT
+  logic cap_tvalid;
+
+  assign o_cap_tvalid = cap_tvalid && i_rst_n;
+
   ero_cap_arb u_cap_arb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -649,7 +670,7 @@ module ero_top
       .i_ntc_valid   (ntc_valid),
       .o_ntc_ready   (ntc_ready),
       .i_ntc         (ntc),
-      .o_cap_tvalid  (o_cap_tvalid),
+      .o_cap_tvalid  (cap_tvalid),
       .i_cap_tready  (i_cap_tready),
       .o_cap_tdata   (o_cap_tdata),
       .o_cap_tkeep   (o_cap_tkeep),
@@ -658,6 +679,18 @@ module ero_top
   );
 
   // CONTROL
+  logic axil_awready;
+  logic axil_wready;
+  logic axil_bvalid;
+  logic axil_arready;
+  logic axil_rvalid;
+
+  assign o_axil_awready = axil_awready && i_rst_n;
+  assign o_axil_wready  = axil_wready && i_rst_n;
+  assign o_axil_bvalid  = axil_bvalid && i_rst_n;
+  assign o_axil_arready = axil_arready && i_rst_n;
+  assign o_axil_rvalid  = axil_rvalid && i_rst_n;
+
   ero_ctl #(
       .CONNS      (CONNS),
       .CONTEXTS   (CONTEXTS),
@@ -667,19 +700,19 @@ module ero_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_axil_awvalid(i_axil_awvalid),
-      .o_axil_awready(o_axil_awready),
+      .o_axil_awready(axil_awready),
       .i_axil_awaddr(i_axil_awaddr),
       .i_axil_wvalid(i_axil_wvalid),
-      .o_axil_wready(o_axil_wready),
+      .o_axil_wready(axil_wready),
       .i_axil_wdata(i_axil_wdata),
       .i_axil_wstrb(i_axil_wstrb),
-      .o_axil_bvalid(o_axil_bvalid),
+      .o_axil_bvalid(axil_bvalid),
       .i_axil_bready(i_axil_bready),
       .o_axil_bresp(o_axil_bresp),
       .i_axil_arvalid(i_axil_arvalid),
-      .o_axil_arready(o_axil_arready),
+      .o_axil_arready(axil_arready),
       .i_axil_araddr(i_axil_araddr),
-      .o_axil_rvalid(o_axil_rvalid),
+      .o_axil_rvalid(axil_rvalid),
       .i_axil_rready(i_axil_rready),
       .o_axil_rdata(o_axil_rdata),
       .o_axil_rresp(o_axil_rresp),
