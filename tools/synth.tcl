@@ -63,4 +63,16 @@ report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_self_check > $out/self_check.txt
+
+# Paths from the reset input on their own, so the summary can name their worst slack. A module
+# without the input says so in the file.
+set reset_input [get_ports -quiet i_rst_n]
+if {[llength $reset_input] > 0} {
+  report_checks -from $reset_input -path_count 10 -format end > $out/reset_paths.txt
+  report_checks -from $reset_input > $out/reset_path_full.txt
+} else {
+  set reset_file [open $out/reset_paths.txt w]
+  puts $reset_file "no reset input"
+  close $reset_file
+}
 write_netlist $out/$top.v

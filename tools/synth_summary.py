@@ -64,6 +64,16 @@ def read_endpoints(folder, name):
     return paths
 
 
+def read_reset(folder):
+    """Paths from the reset input, worst first, or None for a module without one."""
+    if report_lines(folder, "reset_paths.txt") == ["no reset input"]:
+        return None
+    paths = read_endpoints(folder, "reset_paths.txt")
+    if not paths:
+        raise Unreadable("reset_paths.txt: no path")
+    return paths
+
+
 def slack_by_instance(endpoints):
     """Worst slack and failing endpoints under each kept instance of the top. A name such as
     u_unit/cell/D lies in u_unit, and cell/D or a port in the top itself."""
@@ -138,6 +148,7 @@ def main():
         instances = slack_by_instance(read_endpoints(folder, "endpoints.txt"))
         estimate = read_estimate(folder)
         modules = read_modules(folder)
+        reset = read_reset(folder)
         estimate_slack, period, out_of_reach, warnings = read_log(folder)
     except (Unreadable, OSError, ValueError) as error:
         print(f"synthesis summary: {error}")
@@ -156,6 +167,8 @@ def main():
         *([f"estimate_period_ps {period:.1f}"] if period is not None else []),
         f"netlist_worst_slack_ps {netlist_slack:.1f}",
         f"netlist_total_negative_slack_ps {float(results['total negative slack']):.1f}",
+        (f"reset_worst_slack_ps {reset[0][2]:.1f}" if reset
+         else "reset_worst_slack_ps none (no i_rst_n)"),
         "",
         "# Worst paths by the estimate of the layout: start, end, slack (ps)"
         + (f" at the period of {period:.1f} ps" if period is not None else ""),
@@ -163,6 +176,9 @@ def main():
         "",
         "# Ten worst endpoints of the netlist, ideal clock: start, end, slack (ps)",
         *[f"{start} {end} {slack:.1f}" for start, end, slack in endpoints[:10]],
+        "",
+        "# Ten worst endpoints of the netlist from i_rst_n, ideal clock: start, end, slack (ps)",
+        *[f"{start} {end} {slack:.1f}" for start, end, slack in (reset or [])[:10]],
         "",
         "# Netlist slack by instance: worst (ps), failing endpoints",
         *[f"{name} {worst:.1f} {failing}" for name, (worst, failing) in sorted(instances.items())],
@@ -174,7 +190,7 @@ def main():
         "# Warnings of the run",
         *warnings,
     ]
-    met = estimate_slack >= 0 and netlist_slack >= 0
+    met = estimate_slack >= 0 and netlist_slack >= 0 and (reset is None or reset[0][2] >= 0)
     if out_of_reach:
         lines.append("The clock was out of reach, so the build aimed at a longer period.")
     lines.append(f"setup {'met' if met else 'VIOLATED'}")
