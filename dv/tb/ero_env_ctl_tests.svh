@@ -1114,6 +1114,32 @@ class ero_test_reset_ports extends ero_test_reset;
     end
   endtask
 
+  // Every ready and valid that the engine drives is low while i_rst_n is low
+  task quiet_in_reset();
+    forever begin
+      string high[$];
+      @(negedge env.rx_vif.clk);
+      if (env.rx_vif.rst_n) continue;
+      if (env.rx_vif.tready) high.push_back("rx tready");
+      if (env.tx_vif.tvalid) high.push_back("tx tvalid");
+      if (env.wr_vif.tready) high.push_back("wr tready");
+      if (env.cap_vif.tvalid) high.push_back("cap tvalid");
+      if (env.credit_vif.valid) high.push_back("rxcr valid");
+      if (env.window_vif.ready) high.push_back("txcr ready");
+      if (env.axi_vif.awvalid) high.push_back("AWVALID");
+      if (env.axi_vif.wvalid) high.push_back("WVALID");
+      if (env.axi_vif.bready) high.push_back("BREADY");
+      if (env.axi_vif.arvalid) high.push_back("ARVALID");
+      if (env.axi_vif.rready) high.push_back("RREADY");
+      if (env.axil_vif.awready) high.push_back("AXI4-Lite AWREADY");
+      if (env.axil_vif.wready) high.push_back("AXI4-Lite WREADY");
+      if (env.axil_vif.bvalid) high.push_back("AXI4-Lite BVALID");
+      if (env.axil_vif.arready) high.push_back("AXI4-Lite ARREADY");
+      if (env.axil_vif.rvalid) high.push_back("AXI4-Lite RVALID");
+      foreach (high[i]) env.fail($sformatf("%s high in reset at cycle %0d", high[i], env.cycle));
+    end
+  endtask
+
   function void busy_now(ref bit busy[string]);
     busy.delete();
     busy["rx segment"] = rx_open;
@@ -1457,6 +1483,7 @@ class ero_test_reset_ports extends ero_test_reset;
     kit.start_watch();
     fork
       follow();
+      quiet_in_reset();
     join_none
 
     // A reset alone, once with each first access
