@@ -22,12 +22,24 @@ KINDS = ("sim", "sim-random", "vlt")
 VERILATOR_BUILD = ("verilator --binary --timing --assert --x-initial unique --x-assign unique "
                    "-j {jobs} --quiet -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 {objcache}"
                    "-f {files} --top-module {top} -Mdir {dir} -o simv")
-VERILATOR_RUN = "{dir}/simv +verilator+seed+{seed} +verilator+rand+reset+2 +seed={seed} {plusargs}"
+# Verilator stops at its first $error unless the error limit is raised, and then exits 0 after
+# errors, so its log is read for them.
+VERILATOR_RUN = ("{dir}/simv +verilator+seed+{seed} +verilator+rand+reset+2 "
+                 "+verilator+error+limit+1000 +seed={seed} {plusargs}")
+VERILATOR_ERROR = re.compile(r"%Error")
+VERILATOR_INFO = "-Info:"  # such as the note that names +verilator+error+limit at each $error
 TEMPLATES = {"sim": ("SIM_BUILD_CMD", "SIM_RUN_CMD"),
              "sim-random": ("SIM_RANDOM_BUILD_CMD", "SIM_RANDOM_RUN_CMD")}
 
 # Results: PASS, FAIL (the test ran and failed), and the ones that are never a verdict of the
 # test itself: BUILD, TIMEOUT, CRASH, NOTOOL, NOPASS (exit 0 without a PASS line).
+
+# KNOWN ISSUES
+# A line is "name[.kind[.sSEED]] /pattern/ reason", and the file's header gives the rule.
+KNOWN_LINE = re.compile(r"(\S+)\s+/((?:[^/\\]|\\.)+)/\s+(\S.*)")
+KNOWN_KEY = re.compile(r"(\w+)(?:\.(sim|sim-random|vlt)(?:\.s(\d+))?)?")
+ERROR_WORD = re.compile(r"\berror\b", re.IGNORECASE)
+ERROR_COUNT = re.compile(r"FAIL [^:]*: (?:[^:,]*, )?\d+ errors\b")
 
 
 def parse_test(entry):
@@ -52,14 +64,56 @@ def parse_test(entry):
 
 
 def read_known(path):
-    known = {}
-    if path and os.path.exists(path):
-        for line in open(path):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip() or "no reason given"
+    known = []
+    if not path:
+        return known
+    for number, line in enumerate(open(path), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = KNOWN_LINE.fullmatch(line)
+        key = KNOWN_KEY.fullmatch(match.group(1)) if match else None
+        if not key:
+            sys.exit(f"{path}:{number}: expected name[.kind[.sSEED]] /pattern/ reason")
+        try:
+            pattern = re.compile(match.group(2))
+        except re.error as problem:
+            sys.exit(f"{path}:{number}: bad pattern: {problem}")
+        name, kind, seed = key.groups()
+        known.append({"line": number, "key": match.group(1), "name": name, "kind": kind,
+                      "seed": int(seed) if seed else None, "pattern": pattern,
+                      "reason": match.group(3), "used": False, "runs": 0, "passed": 0})
     return known
+
+
+def failure_lines(log):
+    """The lines a known issue must match: error lines up to the first FAIL line, and that line
+    unless it only counts errors. None if the log has no FAIL line."""
+    lines = []
+    for line in open(log, errors="replace").read().splitlines()[1:]:
+        if line.startswith("FAIL"):
+            if not ERROR_COUNT.match(line):
+                lines.append(line)
+            return lines
+        if ERROR_WORD.search(line) and not line.startswith(VERILATOR_INFO):
+            lines.append(line)
+    return None
+
+
+def excuse(entries, result, log):
+    """The entries that together excuse a run, or an empty list and the first line they leave."""
+    if result != "FAIL":
+        return [], f"result {result}"
+    lines = failure_lines(log)
+    if not lines:
+        return [], "no FAIL line" if lines is None else "no error line"
+    used = set()
+    for line in lines:
+        matching = [index for index, entry in enumerate(entries) if entry["pattern"].search(line)]
+        if not matching:
+            return [], line.strip()[:160]
+        used.update(matching)
+    return [entries[index] for index in sorted(used)], ""
 
 
 def source_bytes(path, root, depth=0):
@@ -100,7 +154,7 @@ def run(command, cwd, log, timeout):
             return None
 
 
-def judge(code, log):
+def judge(code, log, errors=None):
     if code is None:
         return "TIMEOUT", ""
     if code == -1000:
@@ -108,10 +162,11 @@ def judge(code, log):
     lines = open(log, errors="replace").read().splitlines()
     passes = [line for line in lines if line.startswith("PASS")]
     fails = [line for line in lines if line.startswith("FAIL")]
+    reported = [line for line in lines[1:] if errors and errors.search(line)]
     if code < 0 or code >= 128:
         return "CRASH", f"exit {code}"
-    if fails or code != 0:
-        return "FAIL", fails[0] if fails else f"exit {code}"
+    if fails or code != 0 or reported:
+        return "FAIL", fails[0] if fails else reported[0] if reported else f"exit {code}"
     if not passes:
         return "NOPASS", ""
     return "PASS", passes[-1]
@@ -179,8 +234,8 @@ class Build:
         command = self.run_template.format(plusargs=plusargs, **self.fields(seed=seed))
         start = time.time()
         code = run(command, args.root, log, args.timeout)
-        result, figures = judge(code, log)
-        return result, time.time() - start, figures if result in ("PASS", "FAIL") else log
+        result, figures = judge(code, log, VERILATOR_ERROR if self.kind == "vlt" else None)
+        return result, time.time() - start, (figures if result in ("PASS", "FAIL") else log), log
 
 
 def check_templates(builds):
@@ -231,11 +286,10 @@ def schedule(builds, args):
                             heapq.heappush(ready, ((1, next(order)), "run", build, (test, seed)))
                         else:
                             run_results.append((test["name"], build.kind, seed, result, 0.0,
-                                                f"{log}: {first_error(log)}"))
+                                                f"{log}: {first_error(log)}", log))
                 else:
                     test, seed = work
-                    result, seconds, figures = job.result()
-                    run_results.append((test["name"], build.kind, seed, result, seconds, figures))
+                    run_results.append((test["name"], build.kind, seed) + job.result())
     return build_results, run_results
 
 
@@ -303,36 +357,54 @@ def main():
               + ("" if result == "PASS" else f"  ({log})"))
     passed, failed, listed = 0, 0, []
     print(f"\n{'test':<16} {'kind':<10} {'seed':>4}  {'result':<8} {'seconds':>7}  figures")
-    for name, kind, seed, result, seconds, figures in results:
+    for index, (name, kind, seed, result, seconds, figures, log) in enumerate(results):
         print(f"{name:<16} {kind:<10} {seed:>4}  {result:<8} {seconds:7.1f}  {figures}")
-        reason = None
-        for key in (name, f"{name}.{kind}", f"{name}.{kind}.s{seed}"):
-            reason = known.get(key, reason)
+        entries = [entry for entry in known if entry["name"] == name
+                   and entry["kind"] in (None, kind) and entry["seed"] in (None, seed)]
+        for entry in entries:
+            entry["runs"] += 1
+            entry["passed"] += result == "PASS"
+        used, unmatched = excuse(entries, result, log) if entries else ([], "")
+        results[index] = (name, kind, seed, result, seconds, figures,
+                          [entry["line"] for entry in used])
         if result == "PASS":
             passed += 1
-            if reason:
-                print(f"  listed as a known issue but passed: {reason}")
-        elif reason:
-            listed.append(f"{name}.{kind}.s{seed} ({reason})")
+            if entries:
+                print(f"  passed, though known issue line "
+                      f"{', '.join(str(entry['line']) for entry in entries)} names it")
+        elif used:
+            for entry in used:
+                entry["used"] = True
+            listed.append(f"{name}.{kind}.s{seed} ("
+                          + "; ".join(entry["reason"] for entry in used) + ")")
         else:
             failed += 1
+            if entries:
+                print(f"  not the known issue of line "
+                      f"{', '.join(str(entry['line']) for entry in entries)}: {unmatched}")
     if args.json:
         with open(args.json, "w") as handle:
-            json.dump([dict(zip(("name", "simulator", "seed", "result", "seconds", "figures"), row))
-                       for row in results], handle, indent=1)
+            json.dump([dict(zip(("name", "simulator", "seed", "result", "seconds", "figures",
+                                 "known"), row)) for row in results], handle, indent=1)
     with open(os.path.join(args.out, "builds.json"), "w") as handle:
         json.dump([{"build": build.label, "result": result, "seconds": round(seconds, 1),
                     "runs": len(build.runs), "log": log}
                    for build, result, seconds, log in build_results], handle, indent=1)
-    keys = {f"{name}{suffix}" for name, kind, seed, *_ in results
-            for suffix in ("", f".{kind}", f".{kind}.s{seed}")}
-    for key in sorted(set(known) - keys) if not args.only else ():
-        print(f"known issue {key} names no test that ran")
+
+    # A line that excuses none of the runs it names fails the target, as does one naming no test
+    stale = [entry for entry in known if entry["name"] not in names
+             or entry["runs"] and not entry["used"]]
+    for entry in stale:
+        print(f"known issue {entry['key']} (line {entry['line']}) excuses no run: "
+              + ("no such test" if entry["name"] not in names else
+                 "every run it names passed" if entry["passed"] == entry["runs"] else
+                 "the runs it names failed otherwise"))
     if listed:
         print("known issues, reported without failing the target: " + "; ".join(listed))
     print(f"test: {passed} passed, {failed} failed, {len(listed)} known issues, "
-          f"{len(build_results)} builds, {time.time() - start:.0f} s on {args.jobs} cores")
-    return 1 if failed else 0
+          f"{len(stale)} stale known-issue lines, {len(build_results)} builds, "
+          f"{time.time() - start:.0f} s on {args.jobs} cores")
+    return 1 if failed or stale else 0
 
 
 if __name__ == "__main__":

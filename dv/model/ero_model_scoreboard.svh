@@ -11,6 +11,10 @@ class ero_scoreboard;
   longint unsigned latency_samples;
   bit check_latency;  // only where cap is always ready
   int unsigned latency_limit = 24;
+  longint unsigned latency_checked;  // samples taken while check_latency was set
+  longint unsigned latency_misses;
+  int unsigned worst_miss;
+  string worst_miss_text;
   bit strict_burst_ends = 1'b1;
 
   bit report_errors = 1'b1;  // off for tests that expect a mismatch
@@ -152,14 +156,44 @@ class ero_scoreboard;
     latency_samples++;
     if (cycles > max_latency) max_latency = cycles;
     if (write_response != 0 && cycles > max_latency_after_data) max_latency_after_data = cycles;
-    if (check_latency && cycles > latency_limit)
-      fail($sformatf(
-           "%s %0d cycles after its last byte (cycle %0d) or its last write response (cycle %0d)",
-           actual.describe(),
-           cycles,
-           due,
-           write_response
-           ));
+    if (!check_latency) return;
+    latency_checked++;
+    if (cycles <= latency_limit) return;
+    latency_misses++;
+    if (cycles <= worst_miss) return;
+    worst_miss = cycles;
+    worst_miss_text = $sformatf(
+        "%s at cycle %0d, after its last byte at %0d and its last write response at %0d",
+        actual.describe(),
+        actual.first_cycle,
+        due,
+        write_response
+    );
+  endfunction
+
+  // Late capsules count as one error, reported after every functional check of the test
+  function void latency_verdict();
+    if (latency_misses == 0) return;
+    fail($sformatf(
+         "capsule latency max %0d cycles, limit %0d, in %0d of %0d capsules measured, worst %s",
+         worst_miss,
+         latency_limit,
+         latency_misses,
+         latency_checked,
+         worst_miss_text
+         ));
+  endfunction
+
+  // The figures of a scoreboard replaced at a reset
+  function void carry_latency(ero_scoreboard previous);
+    max_latency = previous.max_latency;
+    max_latency_after_data = previous.max_latency_after_data;
+    latency_samples = previous.latency_samples;
+    latency_limit = previous.latency_limit;
+    latency_checked = previous.latency_checked;
+    latency_misses = previous.latency_misses;
+    worst_miss = previous.worst_miss;
+    worst_miss_text = previous.worst_miss_text;
   endfunction
 
   function string latency_summary();

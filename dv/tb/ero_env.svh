@@ -234,7 +234,11 @@ class ero_env;
     carried_errors += board.errors + cap_assembler.errors + intake.errors + credit.errors;
     cap_assembler = new();
     model = new();
-    board = new(model);
+    begin
+      ero_scoreboard previous = board;
+      board = new(model);
+      board.carry_latency(previous);
+    end
     board.write_cap = WR_CAP_RESET;
     board.memory = memory;
     intake = new();
@@ -1100,6 +1104,7 @@ class ero_env;
     if (tx != null) tx.final_check();
     else if (tx_sink.beats_received != 0)
       fail($sformatf("%0d beats on tx, which must stay idle", tx_sink.beats_received));
+    board.latency_verdict();
   endtask
 
   function int unsigned total_errors();

@@ -78,6 +78,9 @@ Other targets: `make formal` (proofs of the transmit scheduler), `make model`
 The commands of the team's simulator and synthesis tool sit in `tools/` (see
 `tools/README.rst`); the rest of the project calls them through make.
 
+`make test` fails on every run that `dv/known_issues.txt` does not excuse (the
+file's first lines give its format), and on a line there that excuses no run.
+
 ## Results
 
 | figure | value | measured by |
