@@ -469,7 +469,11 @@ Control records are emitted on cap: REC_CQE as CAP_CQE, REC_R2T as CAP_R2T,
 REC_SQE as a CAP_SQE packet, and REC_RAW into the exception queue in whole
 64-byte beats but for the record's last. A long record (SQE with in-capsule
 data, raw) is emitted in fragments as its bytes become readable, each fragment
-a packet, so any record drains within G. Short records are emitted whole and
+a packet, so any record drains within G. Whether a fragment ends its record is
+decided at its first beat. The last fragment of a record with a trailer is cut
+to one beat, so the trailer's digest status is known at that beat too. An
+unpacked beat leaves only in a cycle in which the capsule stage takes it and
+the state write-back register is free. Short records are emitted whole and
 packed two to a beat. The unpacker decodes a beat in the cycle it arrives when
 its window is empty, and then takes the tags of the beat's two records from
 fixed lanes for the lookup stage. The decode assumes the beat is there, and
@@ -506,10 +510,11 @@ Context check fields (valid, owner, generation, failed, done, sequence number
 of the last write) sit in one-read-one-write register-file arrays in four
 banks by the low index bits, with a copy for each reader (planner, lookup
 stage, completion check). Two response capsules share a beat only when their
-contexts are in different banks. Data fields (expected and end offsets, four
-inline extents, the list pointer and count, current extent and offset, CCCID)
-sit on single-port RAM. Extent lists are fetched 64 bytes (four extents) at a
-time, ahead of need.
+contexts are in different banks. Data fields (expected and end offsets, an
+ended flag, four inline extents, the list pointer and count, current extent and
+offset, CCCID) sit on single-port RAM. The offsets are 33 bits wide, so a range
+can end at 2^32. Extent lists are fetched 64 bytes (four extents) at a time,
+ahead of need.
 
 The context is checked (valid, owner, generation) before every burst of a
 data record, not only the first, so a record whose context closed between two
@@ -525,20 +530,24 @@ released in that cycle and is checked again, so a completion never leaves
 ahead of a write of its own context.
 
 Completions. A C2HData with SUCCESS makes a CAP_C2H_DONE, and the last data of
-an R2T makes a CAP_H2C_DONE. They and a CAP_CQE that finds its context wait
-until their own data is placed: the trailer of the command's last PDU has been
-read, the context's last write issued by then has its response, and no extent
-fetch of that context is outstanding. The write to wait for is taken at the
-first check after the completion's own data records have drained, so writes
-of data that arrived after a CAP_CQE never hold it, and that data finds the
-context closed. The fetch unit lists the context of every fetch from its
-request until its extents are written (at most eight), so a completion never
-waits for another command's fetch. A CAP_CQE with ``RF_HOLD`` set also waits until the data list
-has drained as many records as its stamp. With ``RF_HOLD`` clear it waits for
-no data record. Data of other commands never holds a completion. A completion
-carries the context's failed status and closes the context when it leaves,
-but only while the context is still valid at its owner and generation. A
-completion of a connection that is disabled or faulted is dropped.
+an R2T makes a CAP_H2C_DONE. So does a record of a target context dropped for
+a range error (wrong DATAO, or data past the context's end or its extents). It
+also sets the context's ended flag, so a later record that names the context
+is a tag error even before the completion has closed it. These completions and
+a CAP_CQE that finds its context wait until their own data is placed: the
+trailer of the command's last PDU has been read, the context's last write
+issued by then has its response, and no extent fetch of that context is
+outstanding. The write to wait for is taken at the first check after the
+completion's own data records have drained, so writes of data that arrived
+after a CAP_CQE never hold it, and that data finds the context closed. The
+fetch unit lists the context of every fetch from its request until its extents
+are written (at most eight), so a completion never waits for another command's
+fetch. A CAP_CQE with ``RF_HOLD`` set also waits until the data list has
+drained as many records as its stamp. With ``RF_HOLD`` clear it waits for no
+data record. Data of other commands never holds a completion. A completion
+carries the context's failed status and closes the context when it leaves, but
+only while the context is still valid at its owner and generation. A completion
+of a connection that is disabled or faulted is dropped.
 
 Latency. From the control ready bit to the first beat valid on cap, place
 takes 11 cycles with a buffer that answers a read in 6 cycles (1 in the

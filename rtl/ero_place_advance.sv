@@ -41,7 +41,7 @@ module ero_place_advance
   // RECORD AND COMMAND
   logic [LEN_W-1:0] remain_after;
   logic [LEN_W-1:0] room_after;
-  logic [LEN_W-1:0] expect_after;
+  logic [OFFSET_W-1:0] expect_after;
   logic [ADDR_W-1:0] addr_after;
   logic record_end;
   logic cmd_done;
@@ -49,7 +49,7 @@ module ero_place_advance
 
   assign remain_after = i_state.remain - LEN_W'(i_len);
   assign room_after = i_write ? i_cursor.room - LEN_W'(i_len) : i_cursor.room;
-  assign expect_after = i_write ? i_cursor.expect_off + LEN_W'(i_len) : i_cursor.expect_off;
+  assign expect_after = i_write ? i_cursor.expect_off + OFFSET_W'(i_len) : i_cursor.expect_off;
   assign addr_after = i_cursor.addr + ADDR_W'(i_len);
   assign record_end = i_read && remain_after == '0 && (!i_state.trailer || i_trailer_in);
   assign cmd_done = !i_drop && expect_after == i_cursor.end_off;
@@ -58,16 +58,17 @@ module ero_place_advance
   // dropped for a range error is not counted.
   logic [LEN_W-1:0] placed;
 
-  assign placed = expect_after - (i_cursor.end_off - i_cursor.length);
+  assign placed = LEN_W'(expect_after - (i_cursor.end_off - OFFSET_W'(i_cursor.length)));
 
-  // A C2HData with SUCCESS completes its command. An H2CData completes the R2T on its last PDU
-  // or once the R2T's bytes are all placed.
+  // A C2HData with SUCCESS completes its command. An H2CData completes the R2T on its last PDU,
+  // once the R2T's bytes are all placed, or when its data is dropped for a range error, which
+  // ends the transfer.
   always_comb begin
     cmpl = CMPL_NONE;
     if (remain_after == '0 && i_read) begin
       if (i_state.c2h) begin
         cmpl = i_state.success ? CMPL_C2H : CMPL_NONE;
-      end else if (i_state.last_pdu || cmd_done) begin
+      end else if (i_state.last_pdu || cmd_done || i_drop) begin
         cmpl = CMPL_H2C;
       end
     end
@@ -94,6 +95,7 @@ module ero_place_advance
     o_cursor = i_cursor;
     o_cursor.expect_off = expect_after;
     o_cursor.room = room_after;
+    o_cursor.ended = i_cursor.ended || (i_drop && !i_state.c2h);
     if (i_write) begin
       o_cursor.addr = addr_after;
     end

@@ -119,7 +119,7 @@ module ero_place_ctx
   // A setup is taken into a register first, and its end offset is added there.
   logic setup_valid_r;
   ctx_setup_t setup_r;
-  logic [LEN_W-1:0] setup_end_r;
+  logic [OFFSET_W-1:0] setup_end_r;
 
   assign o_ctx_ready = i_run && !setup_valid_r;
 
@@ -133,7 +133,7 @@ module ero_place_ctx
     end
     if (i_ctx_valid && o_ctx_ready) begin
       setup_r <= i_ctx;
-      setup_end_r <= i_ctx.base_off + i_ctx.length;
+      setup_end_r <= OFFSET_W'(i_ctx.base_off) + OFFSET_W'(i_ctx.length);
     end
   end
 
@@ -409,7 +409,7 @@ module ero_place_ctx
 
   always_comb begin
     setup_cursor = '0;
-    setup_cursor.expect_off = setup_r.base_off;
+    setup_cursor.expect_off = OFFSET_W'(setup_r.base_off);
     setup_cursor.end_off = setup_end_r;
     setup_cursor.length = setup_r.length;
     setup_cursor.cccid = setup_r.cccid;

@@ -14,6 +14,7 @@ package ero_place_pkg;
   localparam int unsigned BEATS_W = 7;  // 0..64 beats of a read
   localparam int unsigned RESERVE_W = 7;  // exception queue beats reserved by one read
   localparam int unsigned SHORT_DATA_BYTES = 16;
+  localparam int unsigned OFFSET_W = LEN_W + 1;  // context offsets, whose end can reach 2^32
 
   // DATA LIST DRAIN STATE
   typedef enum logic [1:0] {
@@ -75,16 +76,17 @@ package ero_place_pkg;
   } ctx_seq_t;
 
   typedef struct packed {
-    logic [LEN_W-1:0]  expect_off;
-    logic [LEN_W-1:0]  end_off;
-    logic [LEN_W-1:0]  length;
-    logic [TAG_W-1:0]  cccid;
-    logic [ADDR_W-1:0] addr;         // host address of the next byte
-    logic [LEN_W-1:0]  room;         // bytes left in the current extent, zero to load the next
-    logic [2:0]        next_slot;    // extent slot loaded next
-    logic [2:0]        slots;        // valid extent slots
-    logic [ADDR_W-1:0] list_addr;    // next extent entry in host memory
-    logic [15:0]       list_remain;  // entries left in host memory
+    logic                ended;        // a target transfer ended by data outside it
+    logic [OFFSET_W-1:0] expect_off;
+    logic [OFFSET_W-1:0] end_off;
+    logic [LEN_W-1:0]    length;
+    logic [TAG_W-1:0]    cccid;
+    logic [ADDR_W-1:0]   addr;         // host address of the next byte
+    logic [LEN_W-1:0]    room;         // bytes left in the current extent, zero to load the next
+    logic [2:0]          next_slot;    // extent slot loaded next
+    logic [2:0]          slots;        // valid extent slots
+    logic [ADDR_W-1:0]   list_addr;    // next extent entry in host memory
+    logic [15:0]         list_remain;  // entries left in host memory
   } cursor_t;
 
   // PICKS AND PLANS

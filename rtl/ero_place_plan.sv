@@ -232,18 +232,19 @@ module ero_place_plan
   logic [LEN_W-1:0] d1_room;
   logic [2:0] d1_next_slot;
   logic d1_no_extent;
-  logic [LEN_W:0] record_end_off;
+  logic [OFFSET_W-1:0] record_end_off;
 
   assign index_ok = 32'(d1_r.tag[CTX_ID_W-1:0]) < CONTEXTS;
   // The context is checked before every burst, so a record whose context closed between two of
-  // its bursts writes nothing more.
-  assign tag_invalid = !index_ok || !i_id.valid;
+  // its bursts writes nothing more. A target transfer ended by data outside it takes no new
+  // record.
+  assign tag_invalid = !index_ok || !i_id.valid || (i_cursor.ended && !d1_r.checked);
   assign tag_foreign = !tag_invalid && (i_id.owner != wide_conn(
       d1_conn_r
   ) || i_id.gen != d1_r.tag[TAG_W-1:CTX_ID_W]);
-  assign record_end_off = {1'b0, d1_r.datao} + {1'b0, d1_r.remain};
+  assign record_end_off = OFFSET_W'(d1_r.datao) + OFFSET_W'(d1_r.remain);
   assign range_bad = !d1_r.checked &&
-      (d1_r.datao != i_cursor.expect_off || record_end_off > {1'b0, i_cursor.end_off});
+      (OFFSET_W'(d1_r.datao) != i_cursor.expect_off || record_end_off > i_cursor.end_off);
 
   assign need_load = i_cursor.room == '0;
   assign slot_ok = i_cursor.next_slot < i_cursor.slots;

@@ -259,6 +259,7 @@ module ero_place_unpack
   cstate_t st_next;
   logic [NBYTES_W-1:0] emit_bytes;
   logic emit_frag_end;
+  logic frag_last;
   logic emit_last;
   logic emit_digest;
   logic [LONG_W-1:0] limit;
@@ -273,6 +274,7 @@ module ero_place_unpack
     st_next = st_r;
     emit_bytes = '0;
     emit_frag_end = 1'b0;
+    frag_last = 1'b0;
     emit_last = 1'b0;
     emit_digest = 1'b0;
     limit = '0;
@@ -317,9 +319,17 @@ module ero_place_unpack
       end
     end else begin
       // A read that ends inside the trailer keeps back one payload byte, so the last fragment
-      // is never empty and carries the digest status.
+      // is never empty and carries the digest status. The last fragment of a record with a
+      // trailer is cut to one beat, so the trailer is in the window at its first beat. Whether a
+      // fragment ends the record is known at its first beat, because limit and payload then
+      // fall by the same bytes.
       if (LONG_W'(left_r) >= st_r.long_remain) begin
-        limit = payload;
+        if (st_r.trailer && payload > LONG_W'(BEAT_BYTES)) begin
+          limit = (payload - 1'b1) & ~LONG_W'(BEAT_BYTES - 1);
+        end else begin
+          limit = payload;
+          frag_last = 1'b1;
+        end
       end else if (LONG_W'(left_r) >= payload) begin
         limit = payload - 1'b1;
       end else begin
@@ -327,7 +337,7 @@ module ero_place_unpack
       end
       emit_bytes = (limit > LONG_W'(BEAT_BYTES)) ? NBYTES_W'(BEAT_BYTES) : NBYTES_W'(limit);
       emit_frag_end = LONG_W'(emit_bytes) == limit;
-      emit_last = emit_frag_end && limit == payload;
+      emit_last = emit_frag_end && frag_last;
       emit_digest = emit_last && st_r.trailer && digest_bits[emit_bytes];
       if (limit == '0) begin
         if (avail == left_r) begin
@@ -369,7 +379,9 @@ module ero_place_unpack
   assign emit_first = in_frag_r ? frag_first_r : !st_r.first_sent;
   assign wb_free = !wb_valid_r || i_cstate_wr_ready;
   assign left_after = left_r - LEFT_W'(consume);
-  assign go = act_r && action && (!(out_short || out_long) || i_out_ready) &&
+  // An offered beat waits for the write-back register like a read's last step, so it is
+  // consumed exactly when it is valid and ready.
+  assign go = act_r && action && (!(out_short || out_long) || (i_out_ready && wb_free)) &&
       (!out_exq || exq_push_ready) && (!(carry_finish || left_after == '0) || wb_free) &&
       (!spec || beat_in);
   assign finish = go && (carry_finish || left_after == '0);
@@ -394,7 +406,7 @@ module ero_place_unpack
     o_out.nbytes = emit_bytes;
     o_out.frag_end = emit_frag_end;
     o_out.first = emit_first;
-    o_out.last = emit_last;
+    o_out.last = frag_last;
     o_out.digest_err = emit_digest;
   end
 
@@ -668,6 +680,27 @@ module ero_place_unpack
 
   a_fragment_within_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !frag_open_after);
+
+  a_out_taken_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (go && (out_short || out_long) |-> o_out_valid && i_out_ready) and
+      (o_out_valid && i_out_ready |-> go));
+
+  // The descriptor of a fragment is that of its first beat
+  logic frag_desc_last_r;
+  logic frag_desc_digest_r;
+
+  always_ff @(posedge i_clk) begin
+    if (go && out_long && !in_frag_r) begin
+      frag_desc_last_r   <= o_out.last;
+      frag_desc_digest_r <= o_out.digest_err;
+    end
+  end
+
+  a_fragment_descriptor_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid && o_out.long_beat && in_frag_r |->
+      o_out.last == frag_desc_last_r && o_out.digest_err == frag_desc_digest_r);
 `endif
 
 endmodule

@@ -235,6 +235,8 @@ module tb_ero_place;
   tb_cap exq_exp[SLOTS][$];
   bytes_t sqe_acc[SLOTS];
   bit sqe_first_seen[SLOTS];
+  bit frag_open;  // a fragment has started on cap and not ended
+  cap_rec_t frag_desc;  // the descriptor of its first beat
   bytes_t exq_acc[SLOTS];
   int slot_of_conn[int];
 
@@ -449,6 +451,8 @@ module tb_ero_place;
       off += size;
       left -= size;
       items.push_back(item);
+      // Data outside a target context ends the transfer, so nothing of it follows.
+      if (ctx.target && item.datao != off - size) break;
     end
   endfunction
 
@@ -605,10 +609,22 @@ module tb_ero_place;
   function automatic void expect_item(int slot, tb_item item);
     case (item.kind)
       ITEM_DATA: begin
-        if (item.tag_case == TAG_GOOD) begin
+        if (item.tag_case == TAG_GOOD && item.ctx.ended) begin
+          // The transfer has ended, so its context is no longer valid.
+          tb_err e = new();
+          e.conn = slot_conn[slot];
+          e.code = int'(ERR_TAG_INVALID);
+          e.alt_code = -1;
+          e.fatal = 1'b1;
+          e.tag = item.ctx.tag();
+          err_exp.push_back(e);
+          tag_faults++;
+        end else if (item.tag_case == TAG_GOOD) begin
           model_data(item);
-          if (item.ctx.target ? (item.last_pdu || (item.placed && item.ctx.expect_off ==
-                                                     item.ctx.base_off + item.ctx.length)) :
+          if (item.ctx.target && item.range_error) item.ctx.ended = 1'b1;
+          if (item.ctx.target ? (item.last_pdu || item.range_error ||
+                                 (item.placed && item.ctx.expect_off ==
+                                  item.ctx.base_off + item.ctx.length)) :
               item.success) begin
             tb_cap c = new();
             c.rtype = item.ctx.target ? TB_CAP_H2C_DONE : TB_CAP_C2H_DONE;
@@ -660,6 +676,7 @@ module tb_ero_place;
   function automatic void feed(int slot);
     tb_item item;
     bytes_t rec;
+    bit after_end;  // data of a transfer that has ended
     if (script[slot].size() == 0 || cycle < feed_at[slot] || slot_faulted[slot]) return;
     item = script[slot][0];
     if (item.kind == ITEM_SETUP) begin
@@ -698,6 +715,7 @@ module tb_ero_place;
     end else begin
       rec = item.record(int'(rng.range(0, 65535)), 1'b0);
     end
+    after_end = item.kind == ITEM_DATA && item.ctx.ended;
     expect_item(slot, item);
     if (item.kind == ITEM_DATA) begin
       foreach (rec[i]) dlist[slot].push_back(rec[i]);
@@ -707,7 +725,7 @@ module tb_ero_place;
       else if (item.payload.size() < int'(glb.burst_min))
         desc_need[slot].push_back(item.payload.size());
       else desc_need[slot].push_back(int'(glb.burst_min));
-      item.ctx.data_end = item.rec_end;
+      if (!after_end) item.ctx.data_end = item.rec_end;
       data_records[slot]++;
       if (item.tag_case == TAG_GOOD) item.ctx.rec_count = data_records[slot];
     end else begin
@@ -1333,6 +1351,24 @@ module tb_ero_place;
           int n = 0;
           while (n < 64 && cap_tkeep[n]) n++;
           for (int i = n; i < 64; i++) check(!cap_tkeep[i], "fragment keep not contiguous");
+          if (!frag_open) begin
+            frag_desc = recs[0];
+          end else begin
+            check(recs[0].conn == frag_desc.conn, "fragment beats of two connections");
+            check(
+                recs[0].first == frag_desc.first && recs[0].last == frag_desc.last &&
+                      recs[0].status == frag_desc.status,
+                $sformatf(
+                "fragment descriptor first %0b last %0b status %h, %0b %0b %h on its first beat",
+                recs[0].first,
+                recs[0].last,
+                recs[0].status,
+                frag_desc.first,
+                frag_desc.last,
+                frag_desc.status
+                ));
+          end
+          frag_open = !cap_tlast;
           if (sqe_acc[s].size() == 0 && !sqe_first_seen[s]) begin
             check(recs[0].first, "first fragment without first");
             sqe_first_seen[s] = 1'b1;
@@ -1487,6 +1523,7 @@ module tb_ero_place;
       sqe_acc[s].delete();
       sqe_first_seen[s] = 0;
       exq_acc[s].delete();
+      frag_open = 1'b0;
       feed_at[s] = 0;
       data_records[s] = 0;
       slot_faulted[s] = 0;
@@ -1911,6 +1948,134 @@ module tb_ero_place;
     throughput_mode = 1'b0;
   endtask
 
+  // TARGET RANGES
+  function automatic tb_ctx range_ctx(int slot, int unsigned base_off, int unsigned length);
+    tb_ctx ctx = new();
+    ctx.slot = slot;
+    ctx.conn = slot_conn[slot];
+    ctx.target = 1'b1;
+    ctx.length = length;
+    ctx.base_off = base_off;
+    ctx.expect_off = base_off;
+    ctx.cccid = int'(rng.range(0, 65535));
+    make_extents(ctx);
+    return ctx;
+  endfunction
+
+  function automatic void range_data(tb_ctx ctx, int unsigned datao, int size, bit last_pdu);
+    tb_item item = new();
+    item.kind = ITEM_DATA;
+    item.ctx = ctx;
+    item.datao = datao;
+    item.payload = random_bytes(size);
+    item.last_pdu = last_pdu;
+    item.tag_case = TAG_GOOD;
+    script[ctx.slot].push_back(item);
+  endfunction
+
+  function automatic tb_ctx range_setup(int slot, int unsigned base_off, int unsigned length);
+    tb_item setup = new();
+    setup.kind = ITEM_SETUP;
+    setup.ctx  = range_ctx(slot, base_off, length);
+    script[slot].push_back(setup);
+    return setup.ctx;
+  endfunction
+
+  // An R2T for 1,000 bytes from offset 4,096 gets 400 bytes, then data below, above and past the
+  // end of what it expects next. Each ends the transfer with a failed completion of the 400
+  // bytes. R2Ts whose range ends at 2^32 take all of their data, and data that runs past 2^32 is
+  // outside its R2T. With late set, further data of an ended transfer follows at once and finds
+  // no valid context.
+  task automatic run_target_range(bit late);
+    tb_ctx ctx;
+    choose_slots(1'b0);
+    for (int s = 0; s < SLOTS; s++) slot_target[s] = 1'b1;
+    start_phase(late ? "target_range_late" : "target_range");
+    for (int s = 0; s < SLOTS; s++) begin
+      case (s % 4)
+        0: begin
+          ctx = range_setup(s, 4096, 1000);
+          range_data(ctx, 4096, 400, 1'b0);
+          range_data(ctx, 4495, 100, 1'b0);
+          if (late) range_data(ctx, 4496, 100, 1'b0);
+        end
+        1: begin
+          ctx = range_setup(s, 4096, 1000);
+          range_data(ctx, 4096, 400, 1'b0);
+          range_data(ctx, 4596, 100, 1'b0);
+        end
+        2: begin
+          ctx = range_setup(s, 4096, 1000);
+          range_data(ctx, 4096, 400, 1'b0);
+          range_data(ctx, 4496, 700, 1'b1);
+        end
+        default: begin
+          ctx = range_setup(s, 32'hFFFF_FF00, 256);
+          range_data(ctx, 32'hFFFF_FF00, 128, 1'b0);
+          range_data(ctx, 32'hFFFF_FF80, 128, 1'b1);
+          ctx = range_setup(s, 32'hFFFF_FF00, 256);
+          range_data(ctx, 32'hFFFF_FF00, 128, 1'b0);
+          range_data(ctx, 32'hFFFF_FF80, 128, 1'b0);
+          ctx = range_setup(s, 32'hFFFF_FE00, 512);
+          range_data(ctx, 32'hFFFF_FE00, 300, 1'b0);
+          range_data(ctx, 32'hFFFF_FF2C, 300, 1'b1);
+        end
+      endcase
+    end
+    finish_phase();
+    for (int s = 0; s < SLOTS; s++) begin
+      check(slot_faulted[s] == (late && s % 4 == 0), $sformatf(
+            "connection %0d faulted %0b in the target range phase", slot_conn[s], slot_faulted[s]));
+    end
+  endtask
+
+  // ENABLES DURING CAPSULE TRAFFIC
+  // Long SQE records and response capsules stream on two connections with cap throttled, so
+  // the control list is read in many short reads, while the other connections are disabled and
+  // enabled again. Each enable takes the control state port from the unpacker for a cycle.
+  task automatic run_enable_churn();
+    longint stop;
+    choose_slots(1'b0);
+    slot_target[0] = 1'b1;
+    start_phase("enable_churn");
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < 40; i++) begin
+        tb_item item = new();
+        if (rng.chance(50)) begin
+          int icd = int'(rng.range(300, 2500));
+          item.kind = ITEM_SQE;
+          item.payload = random_bytes(64 + icd);
+          item.no_trailer = rng.chance(25);
+          item.digest_err = !item.no_trailer && rng.chance(20);
+        end else begin
+          item.kind = rng.chance(70) ? ITEM_CQE : ITEM_R2T;
+          item.payload = random_bytes(16);
+          item.plain_cid = (TB_PLAIN_GEN << 12) | int'(rng.range(0, 4095));
+          if (item.kind == ITEM_CQE) begin
+            item.payload[12] = item.plain_cid[7:0];
+            item.payload[13] = item.plain_cid[15:8];
+          end
+        end
+        script[s].push_back(item);
+      end
+    end
+    stop = cycle + 40000;
+    while ((script[0].size() != 0 || script[1].size() != 0 || plain_exp[0].size() != 0 ||
+            plain_exp[1].size() != 0) && cycle < stop) begin
+      int s = int'(rng.range(2, SLOTS - 1));
+      cfg_wr_t c;
+      c = '0;
+      c.conn = CONN_ID_W'(slot_conn[s]);
+      c.mode.role = ROLE_INITIATOR;
+      cfg_q.push_back(c);
+      c.mode.enable = 1'b1;
+      cfg_q.push_back(c);
+      repeat (int'(rng.range(2, 12))) @(posedge clk);
+    end
+    while (cfg_q.size() != 0) @(posedge clk);
+    finish_phase();
+  endtask
+
   `include "tb_ero_place_fence.svh"
 
   // MAIN SEQUENCE
@@ -1997,6 +2162,15 @@ module tb_ero_place;
     run_traffic("interrupted", 10, 1, 1'b0, int'(rng.range(200, 3000)));
     set_glb(4, 512, 4);
     run_traffic("after_reset", 6, 1, 1'b0, 0);
+
+    // Enables of idle connections while capsules stream with cap ready half of the time
+    ready_percent = 50;
+    run_enable_churn();
+
+    // Target transfers ended by data outside them, and ranges that end at 2^32
+    ready_percent = 85;
+    run_target_range(1'b0);
+    run_target_range(1'b1);
 
     check(overtakes > 0, "no control read passed a data read in the buffer model");
     if (errors == 0) begin

@@ -85,6 +85,7 @@ package tb_ero_place_pkg;
     // Model state, updated in arrival order
     int unsigned expect_off;
     bit failed;
+    bit ended;  // a target transfer ended by data outside it
     bit closed;
     bit cmpl_seen;
     int outstanding;
@@ -121,6 +122,7 @@ package tb_ero_place_pkg;
     bit last_pdu;
     bit success;
     bit digest_err;
+    bit no_trailer;  // an SQE of a connection without data digest
     bit placed;  // the model places this PDU
     bit range_error;
     tag_case_e tag_case;
@@ -173,7 +175,7 @@ package tb_ero_place_pkg;
           foreach (payload[i]) r.push_back(payload[i]);
         end
         ITEM_SQE: begin
-          bit with_data = payload.size() > 64;
+          bit with_data = payload.size() > 64 && !no_trailer;
           r.push_back(TB_REC_SQE);
           r.push_back(with_data ? TB_RF_TRAILER : 8'h00);
           put16(r, payload.size() - 64);
