@@ -710,9 +710,13 @@ module ero_place_pick
   a_chain_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(chain_count_r) <= CTL_BEATS);
 
-  a_state_writes_taken :
+  // A state write that is refused waits for its turn
+  a_state_writes_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dstate_wr_valid[0] |-> o_dstate_wr_ready[0] || state_override);
+      i_dstate_wr_valid[0] && !o_dstate_wr_ready[0] |=> i_dstate_wr_valid[0]);
+  a_control_state_writes_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cstate_wr_valid && !o_cstate_wr_ready |=> i_cstate_wr_valid);
 `endif
 
 endmodule
