@@ -38,13 +38,14 @@ SLANG_FLAGS := -q -Wextra -Werror
 MACRO_MODELS := dv/macros/asap7_macros.sv
 VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 
-# Units whose mutants run in make mutants; a unit joins once its own tests pass. The register
-# block (ctl) waits for a test or an equivalence proof of its surviving row, M030.
-MUTANT_UNITS := crc rx_ingress rx_parse rx_buf place tx_sched tx_build tx_intake
+# Units whose mutants run in make mutants; a unit joins once its own tests pass.
+MUTANT_UNITS := crc rx_ingress rx_parse rx_buf place tx_sched tx_build tx_intake ctl
 MUTANT_TABLE := dv/mutants.tsv
+# Surviving rows proved equivalent by eqy, each with its setup in formal/eqy/ROW/
+MUTANT_PROOFS := M013 M030
 
-.PHONY: all lint test elab model mutants coverage formal synth synth-unit pnr format check-tools \
-  clean
+.PHONY: all lint test elab model mutants mutants-proofs coverage formal synth synth-unit pnr format \
+  check-tools clean
 
 all: lint test elab
 
@@ -117,6 +118,18 @@ mutants: check-tools
 	@$(if $(MUTANT_UNITS),$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) run \
 	  --out $(BUILD)/mutants --jobs $(JOBS) --tests "$(TESTS)" $(MUTANT_UNITS), \
 	  echo "mutants: no unit is listed in MUTANT_UNITS yet")
+
+# Each proof compares rtl/ (gold) with a copy that has the row planted (gate). Only eqy's PASS
+# passes, so a failed, undecided or timed-out proof fails the target.
+mutants-proofs: check-tools
+	@failed=0; for row in $(MUTANT_PROOFS); do \
+	  dir=$(BUILD)/eqy/$$row; rm -rf $$dir; mkdir -p $$dir; \
+	  $(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) plant $$row --out $$dir/gate || exit 1; \
+	  ln -s $(abspath rtl) $$dir/gold; ln -s $(abspath formal/eqy/$$row) $$dir/harness; \
+	  (cd $$dir && timeout 1800 eqy -f -j $(JOBS) harness/$$row.eqy) > $$dir/eqy.log 2>&1 || true; \
+	  if grep -q "DONE (PASS, rc=0)" $$dir/eqy.log; then echo "mutants-proofs: $$row PASS"; \
+	  else echo "mutants-proofs: $$row FAILED, see $$dir/eqy.log"; failed=1; fi; \
+	done; exit $$failed
 
 # SYNTHESIS
 # make synth builds the whole engine and make synth-unit UNIT=name one unit, both at full size at

@@ -233,6 +233,20 @@ def run_row(row, tests, known_tests, args):
     return status, problem
 
 
+def plant(args):
+    """Copies rtl/ to OUT/rtl with one row's fault planted, for an equivalence proof of it."""
+    _, rows = read_table(args.table)
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"no row {args.id} in {args.table}")
+    shutil.rmtree(os.path.join(args.out, "rtl"), ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(args.out, "rtl"))
+    problem = apply(row, args.out)
+    if problem:
+        sys.exit(f"{row['id']}: {problem}")
+    return 0
+
+
 def run(args):
     comments, rows = read_table(args.table)
     # A note that starts with "proof:" records an equivalence proof, which is not a waiver.
@@ -297,8 +311,11 @@ def main():
     run_parser.add_argument("--out", default="build/mutants", help="folder of the mutated copies")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
                             help="cores in use at once")
+    plant_parser = commands.add_parser("plant", help="copy rtl/ to OUT/rtl with one row planted")
+    plant_parser.add_argument("id")
+    plant_parser.add_argument("--out", required=True, help="folder of the mutated copy")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "plant": plant}[args.command](args)
 
 
 if __name__ == "__main__":
