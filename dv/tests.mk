@@ -113,3 +113,21 @@ TESTS += top_err_axi_read:tb_top:dv/tb/tb_top_small.f:1:+test=err_axi_read,rando
 TESTS += top_fence_tx:tb_top:dv/tb/tb_top_small.f:1:+test=fence_tx,random-start=ero_top
 TESTS += top_fence_many:tb_top:dv/tb/tb_top_small.f:1:+test=fence_many,random-start=ero_top
 TESTS += top_fence_many_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_many
+
+# Receive credit at the smallest share, data outside an R2T, an R2T ending at 2^32, and a grant
+# waiting on rxcr across a re-enable
+TESTS += top_credit_tail:tb_top:dv/tb/tb_top_small.f:1,2:+test=credit_tail,random-start=ero_top
+TESTS += top_credit_tail_full:tb_top:dv/tb/tb_top_full.f:1:+test=credit_tail
+TESTS += top_h2c_range:tb_top:dv/tb/tb_top_small.f:1,2:+test=h2c_range,random-start=ero_top
+TESTS += top_r2t_wrap:tb_top:dv/tb/tb_top_small.f:1:+test=r2t_wrap,random-start=ero_top
+TESTS += top_grant_reenable:tb_top:dv/tb/tb_top_small.f:1,2:+test=grant_reenable,random-start=ero_top
+
+# Capsule records across enables of other connections, the capsule descriptor on every beat, and
+# the layout check of raw PDUs
+TESTS += top_cap_enable_full:tb_top:dv/tb/tb_top_full.f:1:+test=cap_enable
+TESTS += top_cap_descriptor:tb_top:dv/tb/tb_top_small.f:1,2:+test=cap_descriptor,random-start=ero_top
+TESTS += top_raw_layout:tb_top:dv/tb/tb_top_small.f:1,2:+test=raw_layout,random-start=ero_top
+
+# Fences that wait for tx and W held not ready for long stretches
+TESTS += top_fence_drain_tx:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_drain_tx,random-start=ero_top
+TESTS += top_fence_drain_write:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_drain_write,random-start=ero_top

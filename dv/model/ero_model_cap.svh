@@ -34,10 +34,18 @@ class ero_cap_record;
       return $sformatf("%s against %s", describe(), other.describe());
     if (status != other.status)
       return $sformatf("%s status %h, expected %h", rtype.name(), other.status, status);
-    if (bytes.size() != other.bytes.size())
+    if (bytes.size() != other.bytes.size()) begin
+      int unsigned same = 0;
+      while (same < bytes.size() && same < other.bytes.size() && bytes[same] == other.bytes[same])
+      same++;
       return $sformatf(
-          "%s of %0d bytes, expected %0d", rtype.name(), other.bytes.size(), bytes.size()
+          "%s of %0d bytes, expected %0d, the first %0d bytes equal",
+          rtype.name(),
+          other.bytes.size(),
+          bytes.size(),
+          same
       );
+    end
     foreach (bytes[i])
     if (bytes[i] != other.bytes[i])
       return $sformatf(
@@ -49,9 +57,17 @@ endclass
 
 // Turns cap beats into records and checks the packing rules of the port
 class ero_cap_assembler;
+  localparam int unsigned FRAGMENT_BEATS = 5;  // longest CAP_SQE fragment
+
   ero_cap_record open[int unsigned];  // long record in progress by connection
   ero_cap_record in_packet;  // long record whose fragment is mid-packet
+  cap_rec_t fragment_head;  // descriptor on the first beat of that fragment
+  int unsigned fragment_beats;
+  bit fragment_flagged;  // its descriptor change is already reported
   int unsigned errors;
+  longint unsigned descriptor_errors;  // fragments whose descriptor changed between beats
+  longint unsigned long_fragments;  // fragments over FRAGMENT_BEATS
+  longint unsigned fragments;
   longint unsigned beats;
   longint unsigned short_records;
   longint unsigned shared_beats;  // beats with two records
@@ -92,6 +108,32 @@ class ero_cap_assembler;
     short_records++;
   endfunction
 
+  // First and last hold on every beat of a fragment, and so does the status on a record's last
+  // fragment, because the queue logic may read the descriptor of a fragment's first beat only
+  local function void check_descriptor(cap_rec_t descriptor);
+    bit ends = fragment_head.last || descriptor.last;
+    if (fragment_flagged) return;
+    if (descriptor.first == fragment_head.first && descriptor.last == fragment_head.last
+        && (!ends || descriptor.status == fragment_head.status))
+      return;
+    fragment_flagged = 1'b1;
+    descriptor_errors++;
+    fail($sformatf(
+         "CAP_SQE of connection %0d: beat %0d of a fragment has first %0d last %0d status %h, %s",
+         descriptor.conn,
+         fragment_beats,
+         descriptor.first,
+         descriptor.last,
+         descriptor.status,
+         $sformatf(
+             "its first beat first %0d last %0d status %h",
+             fragment_head.first,
+             fragment_head.last,
+             fragment_head.status
+         )
+         ));
+  endfunction
+
   // Records completed by this beat go to done
   function void add(ero_beat beat, longint unsigned cycle, ref ero_cap_record done[$]);
     cap_user_t   user = cap_user_t'(beat.user[$bits(cap_user_t)-1:0]);
@@ -114,10 +156,20 @@ class ero_cap_assembler;
         fail($sformatf("connection changed from %0d to %0d inside a fragment", in_packet.conn, conn
              ));
       if (in_packet == null) begin
+        // A record that lost its last fragment is taken as it is, so the next one stays whole
+        if (open.exists(conn) && user.rec0.first) begin
+          fail($sformatf(
+               "first set on a later fragment, connection %0d, whose open %0d-byte record %s",
+               conn,
+               open[conn].bytes.size(),
+               "ends there without last"
+               ));
+          open[conn].cycle = cycle;
+          done.push_back(open[conn]);
+          open.delete(conn);
+        end
         if (open.exists(conn)) begin
           record = open[conn];
-          if (user.rec0.first)
-            fail($sformatf("first set on a later fragment, connection %0d", conn));
         end else begin
           if (!user.rec0.first)
             fail($sformatf("long record of connection %0d without first", conn));
@@ -128,13 +180,24 @@ class ero_cap_assembler;
           open[conn] = record;
         end
         in_packet = record;
+        fragment_head = user.rec0;
+        fragment_beats = 0;
+        fragment_flagged = 1'b0;
       end
       record = in_packet;
+      fragment_beats++;
+      check_descriptor(user.rec0);
+      if (fragment_beats == FRAGMENT_BEATS + 1) begin
+        long_fragments++;
+        fail($sformatf(
+             "CAP_SQE fragment of connection %0d runs past %0d beats", conn, FRAGMENT_BEATS));
+      end
       for (int unsigned lane = 0; lane < count; lane++)
       record.bytes.push_back(beat.data[8*lane+:8]);
       if (!beat.last) return;
       in_packet = null;
-      if (!user.rec0.last) return;
+      fragments++;
+      if (!user.rec0.last && !fragment_head.last) return;
       record.status = user.rec0.status;
       record.cycle  = cycle;
       open.delete(record.conn);

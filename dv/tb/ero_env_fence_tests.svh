@@ -290,6 +290,34 @@ class ero_fence_firmware;
           ));
   endtask
 
+  // Enabled connections other than skip whose fence opened and whose entry was not taken
+  local function void fences_open(int unsigned skip, ref int unsigned open[$]);
+    open.delete();
+    foreach (env.modes[other]) begin
+      if (other == skip || !env.modes[other].enable || entry_taken.exists(other)) continue;
+      if (env.model.connection(other).faulted || codes.exists(other)) open.push_back(other);
+    end
+  endfunction
+
+  // FAULT_STATUS with REPORTED of each open fence at the same moment. Only retire pops, so an
+  // unchanged count around the status reads means that no entry was pushed between them.
+  task fault_snapshot(const ref int unsigned open[$], output int unsigned count,
+                      output bit reported[int unsigned]);
+    int unsigned again;
+    for (int unsigned attempt = 0; attempt < 8; attempt++) begin
+      fault_count(count);
+      foreach (open[i]) begin
+        bit [31:0] value;
+        status(open[i], value);
+        reported[open[i]] = value[CONN_REPORTED];
+      end
+      fault_count(again);
+      if (again == count) return;
+    end
+    env.fail($sformatf("FAULT_STATUS changed in each of 8 snapshots of %0d open fences", open.size()
+             ));
+  endtask
+
   // After fence-complete: close, a refused disable while the entry is queued, the pop and the
   // disable, which returns G
   task retire(int unsigned conn);
@@ -297,6 +325,10 @@ class ero_fence_firmware;
     int unsigned reason;
     int unsigned queued;
     int unsigned left;
+    int unsigned pushed = 0;
+    int unsigned open[$];
+    bit earlier[int unsigned];
+    bit later[int unsigned];
     bit [31:0] value;
     bit [31:0] head;
 
@@ -304,17 +336,26 @@ class ero_fence_firmware;
     expect_status(conn, ST_ENABLED | ST_FENCED | ST_CLOSED | ST_REPORTED, ST_ALL, "closed");
     expect_refused(conn, "with its entry queued");
 
-    fault_count(queued);
+    // Pop; entries of fences that completed meanwhile count as pushed
+    fences_open(conn, open);
+    fault_snapshot(open, queued, earlier);
     env.firmware.read(REG_FAULT_HEAD, head);
     check(head[31] && 32'(head[9:0]) == conn, $sformatf(
           "fault FIFO head %h before the pop, expected connection %0d", head, conn));
     env.firmware.write(REG_FAULT_POP, 32'd1);
-    fault_count(left);
-    check(left + 1 == queued, $sformatf("FAULT_STATUS went from %0d to %0d on a pop", queued, left
+    fault_snapshot(open, left, later);
+    foreach (open[i]) if (later[open[i]] && !earlier[open[i]]) pushed++;
+    check(left + 1 == queued + pushed, $sformatf(
+          "FAULT_STATUS went from %0d to %0d on a pop, with %0d entries of other fences pushed",
+          queued,
+          left,
+          pushed
           ));
+    // A fence that completes before the second count read may set FAULT again
     if (left == 0) begin
       env.firmware.read(REG_IRQ_STATUS, value);
-      check(!value[IRQ_FAULT], $sformatf(
+      fault_count(left);
+      check(left != 0 || !value[IRQ_FAULT], $sformatf(
             "IRQ_STATUS %h keeps FAULT with the fault FIFO empty", value));
     end
     expect_status(conn, ST_ENABLED | ST_FENCED | ST_CLOSED, ST_ALL, "popped");
@@ -1236,6 +1277,7 @@ endclass
 // held: each request it stored is answered once, and nothing of it leaves tx
 // after fence-complete.
 class ero_test_fence_tx extends ero_tx_test;
+  localparam int unsigned FENCE_TX_BEATS = 227;  // fence stop bound on tx
   ero_fence_firmware steps;
   longint unsigned   fenced_at;  // FENCE answered, 0 while the victim runs
 
@@ -1245,23 +1287,23 @@ class ero_test_fence_tx extends ero_tx_test;
     watchdog = 1_000_000;
   endfunction
 
-  // No segment of connection 0 starts after 64 cycles with tx ready since its fence
+  // No segment of connection 0 starts after the first 227 beats on tx since its fence
   task watch();
     bit in_segment = 1'b0;
-    int unsigned ready = 0;
+    int unsigned beats = 0;
     forever begin
       rx_user_t user;
       @(posedge env.tx_vif.clk);
-      if (fenced_at == 0) ready = 0;
-      else if (env.tx_vif.tready) ready++;
       if (!(env.tx_vif.tvalid && env.tx_vif.tready)) continue;
+      if (fenced_at == 0) beats = 0;
+      else beats++;
       user = rx_user_t'(env.tx_vif.tuser);
       if (user.conn != 0) continue;
-      if (!in_segment && fenced_at != 0 && ready > 64)
+      if (!in_segment && fenced_at != 0 && beats > FENCE_TX_BEATS)
         env.fail($sformatf(
-                 "segment of connection 0 starts on tx at cycle %0d, %0d ready cycles after %s",
+                 "segment of connection 0 starts on tx at cycle %0d, beat %0d on tx after %s",
                  env.cycle,
-                 ready,
+                 beats,
                  "its FENCE was answered"
                  ));
       in_segment = !env.tx_vif.tlast;

@@ -12,5 +12,8 @@ package ero_env_pkg;
   `include "ero_env_fence_tests.svh"
   `include "ero_env_ctl_tests.svh"
   `include "ero_env_target_tests.svh"
+  `include "ero_env_credit_tests.svh"
+  `include "ero_env_capsule_tests.svh"
+  `include "ero_env_fence_drain_tests.svh"
 
 endpackage
