@@ -41,6 +41,8 @@ TESTS += tx_sched_small:tb_ero_tx_sched:dv/unit/tx_sched/tb_ero_tx_sched_small.f
 TESTS += rx_buf:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf.f:1,2:random-start=ero_rx_buf
 TESTS += rx_buf_small:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1,2,3:random-start=ero_rx_buf
 TESTS += rx_buf_latency:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf.f:1,2:+latency
+TESTS += rx_buf_write:tb_ero_rx_buf_write:dv/unit/rx_buf/tb_ero_rx_buf_write.f:1
+TESTS += rx_buf_kept_grant:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1:+kept_grant
 TESTS += place:tb_ero_place:dv/unit/place/tb_ero_place.f:1,2:random-start=ero_place
 TESTS += place_small:tb_ero_place:dv/unit/place/tb_ero_place_small.f:1,2,3:random-start=ero_place
 TESTS += rx_ingress:tb_ero_rx_ingress_small:dv/unit/rx_ingress/tb_ero_rx_ingress_small.f:1,2:random-start=ero_rx_ingress

@@ -53,6 +53,7 @@ module ero_rx_buf
   localparam int CELL_W = $clog2(CELLS);
   localparam int POS_W = CREDIT_W + 1;
   localparam int RES_W = CREDIT_W + 1;
+  localparam int OFF_W = $clog2(CELL_BYTES);
   localparam int CELLS_W = 14;
   localparam int FIRST_FREE = 2 * CONNS;
   localparam int INIT_CYCLES = (CELLS - FIRST_FREE > CONNS) ? CELLS - FIRST_FREE : CONNS;
@@ -128,6 +129,18 @@ module ero_rx_buf
   logic [CELL_W-1:0] head_reset_data_cell;
   logic [CELL_W-1:0] head_reset_ctl_cell;
   logic head_reset_room;
+  logic drained_valid;
+  logic [CONN_A_W-1:0] drained_conn;
+  list_e drained_list;
+  logic [CELL_W-1:0] drained_cell;
+  logic [OFF_W-1:0] drained_offset;
+  logic [POS_W-1:0] drained_position;
+  logic rewind_valid;
+  logic [CONN_A_W-1:0] rewind_conn;
+  list_e rewind_list;
+  logic [CELL_W-1:0] rewind_cell;
+  logic [OFF_W-1:0] rewind_offset;
+  logic rewind_done;
 
   ero_rx_buf_write #(
       .CONNS      (CONNS),
@@ -178,7 +191,19 @@ module ero_rx_buf
       .o_head_reset_conn     (head_reset_conn),
       .o_head_reset_data_cell(head_reset_data_cell),
       .o_head_reset_ctl_cell (head_reset_ctl_cell),
-      .i_head_reset_room     (head_reset_room)
+      .i_head_reset_room     (head_reset_room),
+      .i_drained_valid       (drained_valid),
+      .i_drained_conn        (drained_conn),
+      .i_drained_list        (drained_list),
+      .i_drained_cell        (drained_cell),
+      .i_drained_offset      (drained_offset),
+      .i_drained_position    (drained_position),
+      .o_rewind_valid        (rewind_valid),
+      .o_rewind_conn         (rewind_conn),
+      .o_rewind_list         (rewind_list),
+      .o_rewind_cell         (rewind_cell),
+      .o_rewind_offset       (rewind_offset),
+      .o_rewind_done         (rewind_done)
   );
 
   // CELL STORE
@@ -285,6 +310,10 @@ module ero_rx_buf
 
   logic trim_valid;
   logic [$bits(i_rd.len)-1:0] trim_len;
+  logic reach_valid;
+  list_e reach_list;
+  logic reach;
+  logic [POS_W-1:0] reach_position;
 
   ero_rx_buf_drain #(
       .CONNS      (CONNS),
@@ -299,6 +328,10 @@ module ero_rx_buf
       .o_req_ready           (drain_ready),
       .i_trim_valid          (trim_valid),
       .i_trim_len            (trim_len),
+      .i_reach_valid         (reach_valid),
+      .i_reach_list          (reach_list),
+      .i_reach               (reach),
+      .i_reach_position      (reach_position),
       .o_read_valid          (read_valid),
       .o_read_cell           (read_cell),
       .i_read_grant          (read_grant),
@@ -327,7 +360,19 @@ module ero_rx_buf
       .o_flush_done          (flush_done),
       .o_rd_valid            (o_rd_valid),
       .i_rd_ready            (i_rd_ready),
-      .o_rd                  (o_rd)
+      .o_rd                  (o_rd),
+      .o_drained_valid       (drained_valid),
+      .o_drained_conn        (drained_conn),
+      .o_drained_list        (drained_list),
+      .o_drained_cell        (drained_cell),
+      .o_drained_offset      (drained_offset),
+      .o_drained_position    (drained_position),
+      .i_rewind_valid        (rewind_valid),
+      .i_rewind_conn         (rewind_conn),
+      .i_rewind_list         (rewind_list),
+      .i_rewind_cell         (rewind_cell),
+      .i_rewind_offset       (rewind_offset),
+      .i_rewind_done         (rewind_done)
   );
 
   // CREDIT
@@ -404,6 +449,10 @@ module ero_rx_buf
       .i_drain_ready          (drain_ready),
       .o_trim_valid           (trim_valid),
       .o_trim_len             (trim_len),
+      .o_reach_valid          (reach_valid),
+      .o_reach_list           (reach_list),
+      .o_reach                (reach),
+      .o_reach_position       (reach_position),
       .i_need_valid           (i_need_valid),
       .i_need                 (i_need),
       .i_readable_valid       (readable_valid),

@@ -101,6 +101,7 @@ module ero_rx_buf_credit
     logic                enable;
     logic [CREDIT_W-1:0] guar;
     logic [CREDIT_W-1:0] cap;
+    logic                adopt;     // the grant kept at the close still waits on rxcr
   } event_t;
 
   // Part one of the update, everything that does not depend on the pool
@@ -179,6 +180,9 @@ module ero_rx_buf_credit
   logic admit_enable;
   logic [CREDIT_W-1:0] admit_guar;
   logic [CREDIT_W-1:0] admit_cap;
+  logic admit_adopt;
+  logic cfg_adopt;
+  logic [RES_W-1:0] kept_bytes;
   event_t s0_event;
   event_t s1_event;
   event_t s2_event;
@@ -260,6 +264,7 @@ module ero_rx_buf_credit
       .i_init_valid          (i_init_valid),
       .i_cfg_valid           (i_cfg_valid),
       .i_cfg                 (i_cfg),
+      .i_cfg_adopt           (cfg_adopt),
       .o_cfg_ready           (cfg_push_ready),
       .i_chunk_event_valid   (i_chunk_event_valid),
       .i_chunk_event_conn    (i_chunk_event_conn),
@@ -295,7 +300,8 @@ module ero_rx_buf_credit
       .o_event_flush         (admit_flush),
       .o_event_enable        (admit_enable),
       .o_event_guar          (admit_guar),
-      .o_event_cap           (admit_cap)
+      .o_event_cap           (admit_cap),
+      .o_event_adopt         (admit_adopt)
   );
 
   always_comb begin
@@ -313,6 +319,7 @@ module ero_rx_buf_credit
     s0_event.enable = admit_enable;
     s0_event.guar = admit_guar;
     s0_event.cap = admit_cap;
+    s0_event.adopt = admit_adopt;
   end
 
 
@@ -368,14 +375,23 @@ module ero_rx_buf_credit
     s2_part.outstanding = outstanding_left;
     s2_part.reserved = state.reserved - s2_event.freed - s2_event.retired;
 
-    // The close flag retires what was granted and will never arrive.
+    // The close flag retires what was granted and will never arrive, except a grant offered on
+    // rxcr, which stays outstanding until the next configuration write of the connection.
     if (s2_event.close) begin
       s2_part.reserved = state.reserved - s2_event.freed - s2_event.retired - outstanding_left -
-          s2_event.released;
-      s2_part.retired = s2_event.retired + outstanding_left;
+          s2_event.released + kept_bytes;
+      s2_part.retired = s2_event.retired + outstanding_left - kept_bytes;
       s2_part.freed = s2_event.freed + s2_event.released;
-      s2_part.outstanding = '0;
+      s2_part.outstanding = kept_bytes;
       s2_part.closed = 1'b1;
+    end
+
+    // A kept grant that has left by the next configuration write went to the closed connection
+    // and is retired. One still waiting counts as granted to the new life.
+    if (s2_event.kind == EV_CFG && state.closed && !s2_event.adopt) begin
+      s2_part.reserved = state.reserved - state.outstanding;
+      s2_part.retired = state.outstanding;
+      s2_part.outstanding = '0;
     end
 
     s2_part.enable = state.enable;
@@ -571,10 +587,11 @@ module ero_rx_buf_credit
     s5_debt_old = s5_part.old_state.enable && !s5_part.old_state.closed &&
         !s5_part.old_state.fenced && s5_part.old_state.share < s5_part.old_state.guar;
     s5_debt_new = s5_part.enable && !s5_part.closed && !s5_part.fenced && s5_share < s5_part.guar;
-    s5_all_arrived_old = s5_part.old_state.outstanding == '0;
+    // A closed connection counts as arrived, because its kept grant brings no byte.
+    s5_all_arrived_old = s5_part.old_state.closed || s5_part.old_state.outstanding == '0;
     // Nothing outstanding and no new grant, told without waiting for the sums
-    s5_all_arrived_new = s5_part.outstanding == '0 &&
-        (!s5_part.may_grant || (s5_got == '0 && s5_part.base == s5_part.reserved));
+    s5_all_arrived_new = s5_part.closed || (s5_part.outstanding == '0 &&
+        (!s5_part.may_grant || (s5_got == '0 && s5_part.base == s5_part.reserved)));
   end
 
   always_comb begin
@@ -702,6 +719,11 @@ module ero_rx_buf_credit
       .i_valid     (s5_part.valid && grant_bytes != '0),
       .i_conn      (s5_part.conn),
       .i_bytes     (grant_bytes),
+      .i_drop_valid(s2_event.valid && s2_event.close),
+      .i_drop_conn (s2_event.conn),
+      .o_kept_bytes(kept_bytes),
+      .i_wait_conn (i_cfg.conn[CONN_A_W-1:0]),
+      .o_wait_hit  (cfg_adopt),
       .o_rxcr_valid(o_rxcr_valid),
       .i_rxcr_ready(i_rxcr_ready),
       .o_rxcr      (o_rxcr),
@@ -772,7 +794,7 @@ module ero_rx_buf_credit
 
   a_all_arrived_shortcut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s5_part.valid |-> s5_all_arrived_new == (s5_state.outstanding == '0));
+      s5_part.valid |-> s5_all_arrived_new == (s5_state.closed || s5_state.outstanding == '0));
 
   a_arrivals_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -781,7 +803,12 @@ module ero_rx_buf_credit
   a_frees_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_event.valid |-> s2_state.reserved >= s2_event.freed + s2_event.retired +
-      (s2_event.close ? s2_state.outstanding - s2_event.arrived + s2_event.released : '0));
+      (s2_event.close ? s2_state.outstanding - s2_event.arrived - kept_bytes +
+                        s2_event.released : '0));
+
+  a_kept_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_event.valid && s2_event.close |-> kept_bytes <= s2_state.outstanding - s2_event.arrived);
 
   a_cap_fits_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -806,8 +833,8 @@ module ero_rx_buf_credit
   a_msg_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_push_ready);
 
-  // Once its lists are flushed and its close has arrived, a connection holds no credit, which
-  // its next enable finds.
+  // Once its lists are flushed and its close has arrived, a connection holds no credit but a
+  // kept grant, which its next enable finds.
   logic [CONNS-1:0] flushed_r;
 
   always_ff @(posedge i_clk) begin
@@ -826,7 +853,7 @@ module ero_rx_buf_credit
   a_flushed_and_closed_hold_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_event.valid && s2_part.need_reset && flushed_r[s2_event.conn] && s2_state.closed |->
-      s2_state.reserved == '0);
+      s2_state.reserved == s2_state.outstanding);
 
   a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,7 +9,8 @@ module ero_rx_buf_drain
     localparam int CELL_W = $clog2(CELLS),
     localparam int CELLS_W = 14,
     localparam int REQ_LEN_W = 13,
-    localparam int POS_W = CREDIT_W + 1
+    localparam int POS_W = CREDIT_W + 1,
+    localparam int OFF_W = $clog2(CELL_BYTES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,8 +22,12 @@ module ero_rx_buf_drain
     input  rxb_rd_req_t i_req,
     output logic        o_req_ready,
 
-    input logic                 i_trim_valid,
-    input logic [REQ_LEN_W-1:0] i_trim_len,
+    input logic                  i_trim_valid,
+    input logic  [REQ_LEN_W-1:0] i_trim_len,
+    input logic                  i_reach_valid,
+    input list_e                 i_reach_list,
+    input logic                  i_reach,
+    input logic  [    POS_W-1:0] i_reach_position,
 
     output logic              o_read_valid,
     output logic [CELL_W-1:0] o_read_cell,
@@ -59,10 +64,23 @@ module ero_rx_buf_drain
 
     output logic         o_rd_valid,
     input  logic         i_rd_ready,
-    output rxb_rd_beat_t o_rd
+    output rxb_rd_beat_t o_rd,
+
+    // Reads that end inside a cell, and the write side's answers
+    output logic                 o_drained_valid,
+    output logic  [CONN_A_W-1:0] o_drained_conn,
+    output list_e                o_drained_list,
+    output logic  [  CELL_W-1:0] o_drained_cell,
+    output logic  [   OFF_W-1:0] o_drained_offset,
+    output logic  [   POS_W-1:0] o_drained_position,
+    input  logic                 i_rewind_valid,
+    input  logic  [CONN_A_W-1:0] i_rewind_conn,
+    input  list_e                i_rewind_list,
+    input  logic  [  CELL_W-1:0] i_rewind_cell,
+    input  logic  [   OFF_W-1:0] i_rewind_offset,
+    input  logic                 i_rewind_done
 );
 
-  localparam int OFF_W = 6;
   localparam int CELL_QUEUE_DEPTH = 4;
   localparam int META_DEPTH = 4;
 
@@ -130,11 +148,41 @@ module ero_rx_buf_drain
   logic flush_slot;
   logic flush_head_read;
   logic flush_hold;
+  logic head_hold;  // the head RAM read data of this cycle belongs to a flush or a rewind
   logic flush_step;
   logic flush_free_r;
   logic [CELL_W-1:0] flush_free_cell_r;
   logic flush_event;
   logic flush_done_r;
+
+  // DRAINED ENDS AND REWINDS
+  // Every read that ends inside a cell and takes every readable byte of its list is reported to
+  // the write side, which answers whether the cell was the list's tail with no later byte. If it was, the write side has rewound the tail
+  // to byte 0 of the cell and freed its bytes, and the head follows here before any request of
+  // the list can see a new byte. The answer queue never fills, because no more ends are sent
+  // than it holds.
+  localparam int ENDS_LIMIT = 8;
+  localparam int ENDS_W = $clog2(ENDS_LIMIT + 1);
+
+  logic [ENDS_W-1:0] ends_open_r;  // ends sent and not yet answered
+  logic [ENDS_LIMIT-1:0] pending_valid_r;  // rewinds answered and not yet applied
+  logic [CONN_A_W-1:0] pending_conn_r[ENDS_LIMIT];
+  logic [$clog2(ENDS_LIMIT)-1:0] pending_in_r;
+  logic [$clog2(ENDS_LIMIT)-1:0] pending_out_r;
+  logic rewind_blocks;
+  logic ends_room;
+  logic answer_valid;
+  logic answer_pop;
+  logic [CONN_A_W-1:0] answer_conn;
+  list_e answer_list;
+  logic [CELL_W-1:0] answer_cell;
+  logic [OFF_W-1:0] answer_offset;
+  logic answer_done;
+  logic rewind_read;
+  logic rewind_steal_r;  // the head RAM read data belongs to the rewind
+  logic rewind_apply;
+  logic rewind_write;
+  word_t rewound_word;
 
   // REQUEST QUEUES
   // Control requests wait apart from data requests and leave first, so a control read overtakes
@@ -203,24 +251,28 @@ module ero_rx_buf_drain
   logic trim_direct;
   logic trim_here;
   logic [REQ_LEN_W-1:0] trim_here_len;
+  logic trim_here_reach;
+  logic [POS_W-1:0] trim_here_position;
   logic [REQ_LEN_W-1:0] trim_len;
+  logic trim_reach;
+  logic [POS_W-1:0] trim_position;
   logic trim_push_ready;
   logic [$clog2(4+1)-1:0] trim_count;
   logic trim_empty;
   logic trim_full;
 
   ero_fifo #(
-      .WIDTH(REQ_LEN_W),
+      .WIDTH(REQ_LEN_W + 1 + POS_W),
       .DEPTH(4)
   ) u_trim_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_trim_valid && !trim_direct),
       .o_ready(trim_push_ready),
-      .i_data (i_trim_len),
+      .i_data ({i_trim_len, i_reach, i_reach_position}),
       .o_valid(trim_valid),
       .i_ready(trim_pop),
-      .o_data (trim_len),
+      .o_data ({trim_len, trim_reach, trim_position}),
       .o_count(trim_count),
       .o_empty(trim_empty),
       .o_full (trim_full)
@@ -241,6 +293,42 @@ module ero_rx_buf_drain
   assign next_taken = load || empty_load;
   assign trim_here = trim_valid || i_trim_valid;
   assign trim_here_len = trim_valid ? trim_len : i_trim_len;
+  assign trim_here_reach = trim_valid ? trim_reach : i_reach;
+  assign trim_here_position = trim_valid ? trim_position : i_reach_position;
+
+  // DATA REACH FLAGS
+  // The ready logic tells for every request whether it takes every readable byte of its list,
+  // in request order. A control request gets it with its length. A data request does not wait
+  // for it, so the end of a data read is paired with its flag after the read, in order. Only a
+  // read with the flag can empty its list, so only its end is reported.
+  localparam int REACH_DEPTH = 8;  // data requests queued, waiting and in the walker, and slack
+  localparam int DATA_END_DEPTH = 4;
+
+  logic reach_valid;
+  logic reach_pop;
+  logic reach_flag;
+  logic [POS_W-1:0] reach_position;
+  logic reach_push_ready;
+  logic [$clog2(REACH_DEPTH+1)-1:0] reach_count;
+  logic reach_empty;
+  logic reach_full;
+
+  ero_fifo #(
+      .WIDTH(1 + POS_W),
+      .DEPTH(REACH_DEPTH)
+  ) u_reach_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_reach_valid && i_reach_list == LIST_DATA),
+      .o_ready(reach_push_ready),
+      .i_data ({i_reach, i_reach_position}),
+      .o_valid(reach_valid),
+      .i_ready(reach_pop),
+      .o_data ({reach_flag, reach_position}),
+      .o_count(reach_count),
+      .o_empty(reach_empty),
+      .o_full (reach_full)
+  );
   // A waiting control request holds data back until its length arrives, so data never passes it.
   logic next_free;
 
@@ -256,10 +344,15 @@ module ero_rx_buf_drain
     ram_raddr = next_req_r.conn[CONN_A_W-1:0];
     if (flush_head_read) begin
       ram_raddr = flush_conn_r;
+    end else if (rewind_read) begin
+      ram_raddr = answer_conn;
     end else if (fifo_pop) begin
       ram_raddr = fifo_req.conn[CONN_A_W-1:0];
     end
   end
+
+  logic next_reach_r;  // the waiting request takes every readable byte of its list
+  logic [POS_W-1:0] next_position_r;  // and where it ends in the list's stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,6 +364,8 @@ module ero_rx_buf_drain
     end
     if (fifo_pop) begin
       next_req_r <= fifo_req;
+      next_reach_r <= ctl_fifo_valid && trim_here_reach;
+      next_position_r <= trim_here_position;
       if (fifo_req.list == LIST_CTL) begin
         next_req_r.len <= trim_here_len;
       end
@@ -295,7 +390,7 @@ module ero_rx_buf_drain
       .WIDTH($bits(word_t))
   ) u_head_ram (
       .i_clk  (i_clk),
-      .i_re   (fifo_pop || next_valid_r || flush_head_read),
+      .i_re   (fifo_pop || next_valid_r || flush_head_read || rewind_read),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
@@ -318,6 +413,8 @@ module ero_rx_buf_drain
   logic w_last_r;  // the current cell is the last one of the request
   logic [OFF_W-1:0] w_end_offset_r;  // where the request ends in its last cell
   logic w_end_leave_r;  // the request ends at the end of a cell
+  logic w_reach_r;  // the request takes every readable byte of its list
+  logic [POS_W-1:0] w_position_r;
 
   logic carry_valid_r;
   logic [CONN_A_W-1:0] carry_conn_r;
@@ -480,7 +577,7 @@ module ero_rx_buf_drain
       w_list_r == next_req_r.list && !w_end_leave_r &&
       next_req_r.len <= REQ_LEN_W'(end_room);
   assign load = next_valid_r && next_req_r.len != '0 && walker_free && meta_room && i_event_room &&
-      !i_init_valid && !(complete && follows_in_cell) && !reset_valid && !flush_hold;
+      !i_init_valid && !(complete && follows_in_cell) && !reset_valid && !head_hold && ends_room;
   assign empty_load = next_valid_r && next_req_r.len == '0 && meta_room && !i_init_valid;
   assign carry_cell = complete ? cur_cell : carry_cell_r;
 
@@ -549,7 +646,7 @@ module ero_rx_buf_drain
 
   // A request that ends inside its carried cell is taken only while the walker is idle.
   assign zero_cell_load = next_valid_r && next_req_r.len != '0 && !w_active_r && meta_room &&
-      i_event_room && !i_init_valid && !reset_valid && idle_carry_only && !flush_hold;
+      i_event_room && !i_init_valid && !reset_valid && idle_carry_only && !head_hold && ends_room;
   assign finish_cells = complete ? w_freed_r + CELLS_W'(leave) :
       CELLS_W'(zero_cell_load && idle_carry_leave);
 
@@ -566,7 +663,8 @@ module ero_rx_buf_drain
       w_pend_r <= 1'b0;
       // A flush step reads the next pointer RAM, whose held output a later carried start would
       // use, so the step ends the carry.
-      carry_valid_r <= carry_next_valid && !flush_step;
+      carry_valid_r <= carry_next_valid && !flush_step &&
+          !(rewind_write && carry_conn_r == answer_conn && carry_list_r == answer_list);
       if (complete) begin
         w_word_r <= finish_word;
         w_pend_r <= finish_pend;
@@ -594,6 +692,11 @@ module ero_rx_buf_drain
         end
       end
 
+      if (rewind_write && walker_seen_r && w_conn_r == answer_conn) begin
+        w_word_r <= rewound_word;
+        w_pend_r <= 1'b0;
+      end
+
       if (reset_take) begin
         if (walker_seen_r && w_conn_r == reset_conn) begin
           w_word_r <= reset_word;
@@ -606,6 +709,8 @@ module ero_rx_buf_drain
 
       if (load) begin
         walker_seen_r <= 1'b1;
+        w_reach_r <= next_reach_r;
+        w_position_r <= next_position_r;
         w_end_offset_r <= end_offset;
         w_end_leave_r <= end_offset == '0;
         w_conn_r <= next_req_r.conn[CONN_A_W-1:0];
@@ -656,10 +761,14 @@ module ero_rx_buf_drain
       hw_pend_r  <= 1'b0;
       lw_valid_r <= 1'b0;
     end else begin
-      hw_valid_r <= complete || zero_cell_load || reset_take;
+      hw_valid_r <= complete || zero_cell_load || reset_take || rewind_write;
       if (reset_take) begin
         hw_conn_r <= reset_conn;
         hw_word_r <= reset_word;
+        hw_pend_r <= 1'b0;
+      end else if (rewind_write) begin
+        hw_conn_r <= answer_conn;
+        hw_word_r <= rewound_word;
         hw_pend_r <= 1'b0;
       end else if (complete) begin
         hw_conn_r <= w_conn_r;
@@ -732,6 +841,222 @@ module ero_rx_buf_drain
   assign o_event_conn  = flush_event ? flush_conn_r : event_conn_r;
   assign o_event_cells = flush_event ? flush_freed_r : event_cells_r;
   assign o_event_flush = flush_event;
+
+  // ENDS SENT
+  // A control end is sent when its read finishes. A data end waits for its flag, and yields to a
+  // control end in the same cycle.
+  typedef struct packed {
+    logic                in_cell;   // the read ended inside a cell
+    logic [CONN_A_W-1:0] conn;
+    logic [CELL_W-1:0]   cell_id;
+    logic [OFF_W-1:0]    offset;
+    logic [POS_W-1:0]    position;  // control reads only, data reads take theirs from the flag
+  } data_end_t;
+
+  logic finish_any;
+  data_end_t finish_end;
+  list_e finish_list;
+  logic ctl_end;
+  logic data_end_push;
+  logic data_end_valid;
+  logic data_end_pop;
+  data_end_t data_end;
+  logic data_end_push_ready;
+  logic [$clog2(DATA_END_DEPTH+1)-1:0] data_end_count;
+  logic data_end_empty;
+  logic data_end_full;
+  logic data_report;
+  logic drained_valid;
+  logic drained_valid_r;
+
+  assign finish_any = complete || zero_cell_load;
+  assign finish_list = complete ? w_list_r : next_req_r.list;
+  assign finish_end = complete ?
+      '{
+          in_cell: !w_end_leave_r,
+          conn: w_conn_r,
+          cell_id: cur_cell,
+          offset: w_end_offset_r,
+          position: w_position_r
+      } :
+      '{
+          in_cell: !idle_carry_leave,
+          conn: next_req_r.conn[CONN_A_W-1:0],
+          cell_id: idle_head.cell_id,
+          offset: idle_end_offset,
+          position: next_position_r
+      };
+  assign ctl_end = finish_any && finish_list == LIST_CTL && finish_end.in_cell &&
+      (complete ? w_reach_r : next_reach_r);
+  assign data_end_push = finish_any && finish_list == LIST_DATA;
+
+  ero_fifo #(
+      .WIDTH($bits(data_end_t)),
+      .DEPTH(DATA_END_DEPTH)
+  ) u_data_end_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(data_end_push),
+      .o_ready(data_end_push_ready),
+      .i_data (finish_end),
+      .o_valid(data_end_valid),
+      .i_ready(data_end_pop),
+      .o_data (data_end),
+      .o_count(data_end_count),
+      .o_empty(data_end_empty),
+      .o_full (data_end_full)
+  );
+
+  assign data_end_pop = data_end_valid && reach_valid && !ctl_end;
+  assign reach_pop = data_end_pop;
+  assign data_report = data_end_pop && reach_flag && data_end.in_cell;
+  assign drained_valid = ctl_end || data_report;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_valid_r <= 1'b0;
+    end else begin
+      drained_valid_r <= drained_valid;
+    end
+    if (ctl_end) begin
+      o_drained_conn <= finish_end.conn;
+      o_drained_list <= LIST_CTL;
+      o_drained_cell <= finish_end.cell_id;
+      o_drained_offset <= finish_end.offset;
+      o_drained_position <= finish_end.position;
+    end else begin
+      o_drained_conn <= data_end.conn;
+      o_drained_list <= LIST_DATA;
+      o_drained_cell <= data_end.cell_id;
+      o_drained_offset <= data_end.offset;
+      o_drained_position <= reach_position;
+    end
+  end
+
+  assign o_drained_valid = drained_valid_r;
+
+  // A load may be followed by its own end and by that of the request before it. No request is
+  // loaded while a flush waits to read the heads, so the ends answered before it are all applied.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ends_open_r <= '0;
+    end else begin
+      ends_open_r <= ends_open_r + ENDS_W'(drained_valid) - ENDS_W'(answer_pop);
+    end
+  end
+
+  // A request of a connection waits while a rewind of it is still to be applied, so none can
+  // start from the old head of a rewound list.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_valid_r <= '0;
+      pending_in_r <= '0;
+      pending_out_r <= '0;
+    end else begin
+      if (answer_pop && answer_done) begin
+        pending_valid_r[pending_out_r] <= 1'b0;
+        pending_out_r <= pending_out_r + 1'b1;
+      end
+      if (i_rewind_valid && i_rewind_done) begin
+        pending_valid_r[pending_in_r] <= 1'b1;
+        pending_in_r <= pending_in_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rewind_valid && i_rewind_done) begin
+      pending_conn_r[pending_in_r] <= i_rewind_conn;
+    end
+  end
+
+  always_comb begin
+    rewind_blocks = 1'b0;
+    for (int slot = 0; slot < ENDS_LIMIT; slot++) begin
+      if (pending_valid_r[slot] && pending_conn_r[slot] == next_req_r.conn[CONN_A_W-1:0]) begin
+        rewind_blocks = 1'b1;
+      end
+    end
+  end
+
+  // Data ends waiting for their flags count as sent.
+  assign ends_room = 32'(ends_open_r) + 32'(data_end_count) <= ENDS_LIMIT - 2 &&
+      32'(data_end_count) <= DATA_END_DEPTH - 2 && !rewind_blocks && flush_state_r != FLUSH_HEAD;
+
+  // ANSWERS
+  logic answer_push_ready;
+  logic [ENDS_W-1:0] answer_count;
+  logic answer_empty;
+  logic answer_full;
+
+  ero_fifo #(
+      .WIDTH(CONN_A_W + 1 + CELL_W + OFF_W + 1),
+      .DEPTH(ENDS_LIMIT)
+  ) u_answer_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rewind_valid),
+      .o_ready(answer_push_ready),
+      .i_data ({i_rewind_conn, i_rewind_list, i_rewind_cell, i_rewind_offset, i_rewind_done}),
+      .o_valid(answer_valid),
+      .i_ready(answer_pop),
+      .o_data ({answer_conn, answer_list, answer_cell, answer_offset, answer_done}),
+      .o_count(answer_count),
+      .o_empty(answer_empty),
+      .o_full (answer_full)
+  );
+
+  // REWIND OF A HEAD
+  // The head word is read like a flush reads it, taking the RAM's read port for one cycle, and
+  // written back through the head write register in the next, with the rewound list's offset at
+  // zero. The rewind waits while the walker is on the connection or a completion or list reset
+  // needs the write register.
+  word_t rewind_base;
+  head_t rewind_head;
+  logic  rewind_match;
+
+  assign rewind_read = answer_valid && answer_done && !rewind_steal_r && !flush_head_read &&
+      !i_init_valid && !reset_valid && !(w_active_r && w_conn_r == answer_conn);
+  assign rewind_apply = rewind_steal_r && !complete && !reset_valid && !i_init_valid &&
+      !(w_active_r && w_conn_r == answer_conn);
+
+  always_comb begin
+    if (walker_seen_r && w_conn_r == answer_conn) begin
+      rewind_base = w_word;
+    end else if (hw_valid_r && hw_conn_r == answer_conn) begin
+      rewind_base = hw_word;
+    end else if (lw_valid_r && lw_conn_r == answer_conn) begin
+      rewind_base = lw_word_r;
+    end else begin
+      rewind_base = ram_rdata;
+    end
+    rewind_head  = head_of(rewind_base, answer_list);
+    rewind_match = rewind_head.cell_id == answer_cell && rewind_head.offset == answer_offset;
+    rewound_word = with_head(rewind_base, answer_list, '{cell_id: answer_cell, offset: '0});
+  end
+
+  assign rewind_write = rewind_apply && rewind_match;
+  assign answer_pop   = answer_valid && (!answer_done || rewind_apply);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rewind_steal_r <= 1'b0;
+    end else begin
+      rewind_steal_r <= rewind_read;
+    end
+  end
+
+  logic unused_answer_status;
+  assign unused_answer_status = ^{
+    answer_count,
+    answer_empty,
+    answer_full,
+    reach_count,
+    reach_empty,
+    reach_full,
+    data_end_full,
+    data_end.position
+  };
 
   // ALIGNMENT INPUTS
   logic [BEAT_W-1:0] cell_queue_data;
@@ -835,9 +1160,11 @@ module ero_rx_buf_drain
       (flush_state_r == FLUSH_WALK && flush_left_r != '0);
   assign flush_slot = flush_claim_r ||
       ((flush_state_r == FLUSH_HEAD) ? !next_valid_r : (!w_active_r && !next_valid_r));
-  assign flush_head_read = flush_state_r == FLUSH_HEAD && flush_slot && !i_init_valid;
+  assign flush_head_read = flush_state_r == FLUSH_HEAD && flush_slot && !i_init_valid &&
+      ends_open_r == '0 && data_end_empty;
   assign flush_step = flush_state_r == FLUSH_WALK && flush_left_r != '0 && flush_slot;
   assign flush_hold = flush_claim_r || flush_steal_r;
+  assign head_hold = flush_hold || rewind_steal_r;
   assign flush_cell = flush_from_next_r ? i_next_read_value : flush_cell_r;
   // The walker's event leaves one cycle after its decision, so an event sent in a cycle without
   // one of the walker's never meets it, and the room covers both.
@@ -948,6 +1275,13 @@ module ero_rx_buf_drain
   a_ctl_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_fifo_pop |-> !ctl_fifo_valid);
 
+  a_reach_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reach_valid && i_reach_list == LIST_DATA |-> reach_push_ready);
+
+  a_data_end_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_end_push |-> data_end_push_ready);
+
   a_trim_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_trim_valid && !trim_direct |-> trim_push_ready);
@@ -982,6 +1316,24 @@ module ero_rx_buf_drain
   a_flush_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flush_valid |-> flush_state_r == FLUSH_IDLE);
+
+  // Ends and answers
+  a_answer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rewind_valid |-> answer_push_ready);
+
+  a_ends_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(ends_open_r) + 32'(data_end_count) + 32'(w_active_r) <= ENDS_LIMIT);
+
+  a_one_head_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {complete, zero_cell_load, reset_take, rewind_write}
+  ));
+
+  // A rewound list's head is where the drain left it, unless an enable has reset it since.
+  a_rewind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rewind_apply |-> rewind_match || rewind_head.offset == '0);
 
   a_flush_one_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(free_push_r && flush_free_r));

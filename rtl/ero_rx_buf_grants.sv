@@ -15,6 +15,15 @@ module ero_rx_buf_grants
     input logic [CONN_A_W-1:0] i_conn,
     input logic [   RES_W-1:0] i_bytes,
 
+    // Close of a connection: its grant on rxcr is kept and the others are dropped
+    input  logic                i_drop_valid,
+    input  logic [CONN_A_W-1:0] i_drop_conn,
+    output logic [   RES_W-1:0] o_kept_bytes,
+
+    // A configuration write: whether the connection's kept grant still waits
+    input  logic [CONN_A_W-1:0] i_wait_conn,
+    output logic                o_wait_hit,
+
     output logic    o_rxcr_valid,
     input  logic    i_rxcr_ready,
     output credit_t o_rxcr,
@@ -27,6 +36,7 @@ module ero_rx_buf_grants
 
   logic [CONN_A_W-1:0] conn_r[DEPTH];
   logic [CREDIT_W-1:0] bytes_r[DEPTH];
+  logic [DEPTH-1:0] dead_r;  // dropped by a close, leaves without rxcr
   logic [COUNT_W-1:0] count_r;
   logic [INDEX_W-1:0] head_r;
   logic [INDEX_W-1:0] next_r;  // next free entry
@@ -36,6 +46,9 @@ module ero_rx_buf_grants
   logic [RES_W-1:0] in_bytes_r;
   logic [CONN_A_W-1:0] newest_conn_r;
   logic [CREDIT_W-1:0] newest_bytes_r;
+  logic newest_dead;
+  logic head_dead;
+  logic head_kept;  // the head is offered on rxcr and stays through the drop
   logic [CREDIT_W-1:0] merged;
   logic merge;
   logic push;
@@ -56,15 +69,44 @@ module ero_rx_buf_grants
     in_bytes_r <= i_bytes;
   end
 
-  // MERGE
-  // A grant joins the newest entry of its connection while that entry is not the head. The
-  // newest entry is also kept in registers, and a merge is allowed only while both amounts are
-  // below half the field, so the decision needs no sum.
-  assign pop = i_rxcr_ready && count_r != '0;
+  // DROP AT CLOSE
+  // The close retires every byte granted and not yet arrived, except a grant offered on rxcr,
+  // which can't be withdrawn and is reported as kept. The other grants of the connection are
+  // dropped and leave without rxcr.
   assign tail = (next_r == '0) ? LAST : next_r - 1'b1;
+  assign head_dead = dead_r[head_r];
+  // A head taken in the drop cycle is kept as well, which keeps rxcr ready off the engine's
+  // sums. The next configuration write then finds it gone and retires it.
+  assign head_kept = count_r != '0 && !dead_r[head_r] && conn_r[head_r] == i_drop_conn;
+  // A merge needs two entries, so the newest entry is never the kept head.
+  assign newest_dead = dead_r[tail] || (i_drop_valid && newest_conn_r == i_drop_conn);
+  assign o_kept_bytes = head_kept ? RES_W'(bytes_r[head_r]) : '0;
+  assign o_wait_hit = count_r != '0 && !dead_r[head_r] && conn_r[head_r] == i_wait_conn;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= '0;
+    end else begin
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (i_drop_valid && conn_r[slot] == i_drop_conn &&
+            !(INDEX_W'(slot) == head_r && head_kept)) begin
+          dead_r[slot] <= 1'b1;
+        end
+      end
+      if (push) begin
+        dead_r[next_r] <= i_drop_valid && in_conn_r == i_drop_conn;
+      end
+    end
+  end
+
+  // MERGE
+  // A grant joins the newest entry of its connection while that entry is not the head and not
+  // dropped. The newest entry is also kept in registers, and a merge is allowed only while both
+  // amounts are below half the field, so the decision needs no sum.
+  assign pop = (i_rxcr_ready || head_dead) && count_r != '0;
   assign merged = newest_bytes_r + CREDIT_W'(in_bytes_r);
   assign merge = in_valid_r && count_r >= COUNT_W'(2) && newest_conn_r == in_conn_r &&
-      !newest_bytes_r[CREDIT_W-1] && in_bytes_r[RES_W-1:CREDIT_W-1] == '0;
+      !newest_dead && !newest_bytes_r[CREDIT_W-1] && in_bytes_r[RES_W-1:CREDIT_W-1] == '0;
   assign push = in_valid_r && !merge;
 
   always_ff @(posedge i_clk) begin
@@ -101,7 +143,7 @@ module ero_rx_buf_grants
   end
 
   // OUTPUTS
-  assign o_rxcr_valid = count_r != '0;
+  assign o_rxcr_valid = count_r != '0 && !head_dead;
   assign o_count = count_r;
 
   always_comb begin
@@ -130,6 +172,11 @@ module ero_rx_buf_grants
       o_rxcr_valid && !i_rxcr_ready |=> o_rxcr_valid && $stable(
       o_rxcr
   ));
+
+  // A grant that meets the drop of its connection is never offered, so no merge joins it.
+  a_no_merge_at_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop_valid && in_valid_r && in_conn_r == i_drop_conn |-> push);
 `endif
 
 endmodule

@@ -19,8 +19,12 @@ module ero_rx_buf_ready
     output logic        o_rd_ready,
     input  logic        i_drain_ready,
 
-    output logic                 o_trim_valid,
-    output logic [REQ_LEN_W-1:0] o_trim_len,
+    output logic                  o_trim_valid,
+    output logic  [REQ_LEN_W-1:0] o_trim_len,
+    output logic                  o_reach_valid,    // every request, in request order
+    output list_e                 o_reach_list,
+    output logic                  o_reach,          // the request takes every readable byte
+    output logic  [    POS_W-1:0] o_reach_position, // stream position where the request ends
 
     input logic      i_need_valid,
     input rxb_need_t i_need,
@@ -294,6 +298,10 @@ module ero_rx_buf_ready
   logic [POS_W-1:0] request_len;
   logic trim_valid_r;
   logic [REQ_LEN_W-1:0] trim_len_r;
+  logic reach_valid_r;
+  list_e reach_list_r;
+  logic reach_r;
+  logic [POS_W-1:0] reach_position_r;
 
   assign ctl_left = current_word.ctl_offer - current_word.ctl.requested;
   assign request_len = (s2_event.list == LIST_CTL && ctl_left < s2_event.value) ? ctl_left :
@@ -301,15 +309,24 @@ module ero_rx_buf_ready
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      trim_valid_r <= 1'b0;
+      trim_valid_r  <= 1'b0;
+      reach_valid_r <= 1'b0;
     end else begin
-      trim_valid_r <= s2_event.valid && s2_event.kind == EV_REQUEST && s2_event.list == LIST_CTL;
+      trim_valid_r  <= s2_event.valid && s2_event.kind == EV_REQUEST && s2_event.list == LIST_CTL;
+      reach_valid_r <= s2_event.valid && s2_event.kind == EV_REQUEST;
     end
     trim_len_r <= REQ_LEN_W'(request_len);
+    reach_list_r <= s2_event.list;
+    reach_r <= current_list.requested + request_len == current_list.readable;
+    reach_position_r <= current_list.requested + request_len;
   end
 
-  assign o_trim_valid = trim_valid_r;
-  assign o_trim_len   = trim_len_r;
+  assign o_trim_valid     = trim_valid_r;
+  assign o_trim_len       = trim_len_r;
+  assign o_reach_valid    = reach_valid_r;
+  assign o_reach_list     = reach_list_r;
+  assign o_reach          = reach_r;
+  assign o_reach_position = reach_position_r;
 
   // FLUSH LENGTHS
   // A flush drops every readable byte not yet requested, and the drain frees the cells that hold

@@ -8,7 +8,8 @@ module ero_rx_buf_write
     localparam int CELLS = RXBUF_BYTES / CELL_BYTES,
     localparam int CELL_W = $clog2(CELLS),
     localparam int POS_W = CREDIT_W + 1,
-    localparam int RES_W = CREDIT_W + 1
+    localparam int RES_W = CREDIT_W + 1,
+    localparam int FILL_W = $clog2(CELL_BYTES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,10 +66,26 @@ module ero_rx_buf_write
     output logic [CONN_A_W-1:0] o_head_reset_conn,
     output logic [  CELL_W-1:0] o_head_reset_data_cell,
     output logic [  CELL_W-1:0] o_head_reset_ctl_cell,
-    input  logic                i_head_reset_room
+    input  logic                i_head_reset_room,
+
+    // Ends of drain reads inside a cell, and whether each was the list's tail
+    input  logic                 i_drained_valid,
+    input  logic  [CONN_A_W-1:0] i_drained_conn,
+    input  list_e                i_drained_list,
+    input  logic  [  CELL_W-1:0] i_drained_cell,
+    input  logic  [  FILL_W-1:0] i_drained_offset,
+    input  logic  [   POS_W-1:0] i_drained_position,
+    output logic                 o_rewind_valid,
+    output logic  [CONN_A_W-1:0] o_rewind_conn,
+    output list_e                o_rewind_list,
+    output logic  [  CELL_W-1:0] o_rewind_cell,
+    output logic  [  FILL_W-1:0] o_rewind_offset,
+    output logic                 o_rewind_done
 );
 
-  localparam int FILL_W = 6;
+  localparam int DRAINED_DEPTH = 8;
+  localparam int DRAINED_URGENT = 4;  // queued ends that go ahead of chunks
+  localparam int DRAINED_PATIENCE = 15;  // cycles the oldest end waits before it goes ahead
 
   typedef struct packed {
     logic [CELL_W-1:0] cell_id;   // tail cell
@@ -77,6 +94,7 @@ module ero_rx_buf_write
   } tail_t;
 
   typedef struct packed {
+    logic  stopped;  // fence marker or close seen, no rewind until the next enable
     tail_t ctl;
     tail_t data;
   } word_t;
@@ -86,8 +104,8 @@ module ero_rx_buf_write
     return conn_a == conn_b && list_a == list_b;
   endfunction
 
-  function automatic tail_t tail_of(input word_t word, input list_e list);
-    return (list == LIST_CTL) ? word.ctl : word.data;
+  function automatic tail_t tail_of(input tail_t ctl, input tail_t data, input list_e list);
+    return (list == LIST_CTL) ? ctl : data;
   endfunction
 
   // INPUT QUEUE
@@ -130,6 +148,10 @@ module ero_rx_buf_write
   logic s2_valid;
   rxb_chunk_t s2_chunk;
   logic s2_reset;  // list reset of a newly enabled connection, not a chunk
+  logic s2_drained;  // drained end, not a chunk
+  logic [CELL_W-1:0] s2_drained_cell;
+  logic [FILL_W-1:0] s2_drained_offset;
+  logic [POS_W-1:0] s2_drained_position;
   logic s2_issued;  // the read-back was granted
   logic s2_fresh;  // read-back data arrives in this cycle
   logic s2_have;  // read-back data is held
@@ -137,6 +159,10 @@ module ero_rx_buf_write
   logic s4_valid;
   rxb_chunk_t s4_chunk;
   logic s4_reset;
+  logic s4_drained;
+  logic [CELL_W-1:0] s4_drained_cell;
+  logic [FILL_W-1:0] s4_drained_offset;
+  logic [POS_W-1:0] s4_drained_position;
   word_t s4_word;
   logic s4_readback;
   logic [CELL_W-1:0] s4_readback_cell;
@@ -167,24 +193,93 @@ module ero_rx_buf_write
     return (lw_valid && lw_conn == conn) ? lw_word : word;
   endfunction
 
+  // DRAINED ENDS
+  // The drain reports every read that ends inside a cell and takes every readable byte of its
+  // list. If that cell is still the list's tail and holds no later byte, the list is empty, and
+  // the tail is rewound to byte 0 of the same cell. Its bytes are freed at once, so a connection never waits for credit held by bytes it
+  // has already drained, and the cell stays the one set aside for the tail.
+  logic drained_valid;
+  logic drained_take;
+  logic drained_urgent;
+  logic [CONN_A_W-1:0] drained_conn;
+  list_e drained_list;
+  logic [CELL_W-1:0] drained_cell;
+  logic [FILL_W-1:0] drained_offset;
+  logic [POS_W-1:0] drained_position;
+  logic drained_push_ready;
+  logic [$clog2(DRAINED_DEPTH+1)-1:0] drained_count;
+  logic drained_empty;
+  logic drained_full;
+
+  ero_fifo #(
+      .WIDTH(CONN_A_W + 1 + CELL_W + FILL_W + POS_W),
+      .DEPTH(DRAINED_DEPTH)
+  ) u_drained_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_drained_valid),
+      .o_ready(drained_push_ready),
+      .i_data({
+        i_drained_conn, i_drained_list, i_drained_cell, i_drained_offset, i_drained_position
+      }),
+      .o_valid(drained_valid),
+      .i_ready(drained_take),
+      .o_data({drained_conn, drained_list, drained_cell, drained_offset, drained_position}),
+      .o_count(drained_count),
+      .o_empty(drained_empty),
+      .o_full(drained_full)
+  );
+
+  logic unused_drained_status;
+  assign unused_drained_status = ^{drained_empty, drained_full};
+
   // A list reset goes ahead of any waiting chunk. It is queued before the enable grant is made, so
-  // no chunk of the new connection can pass it. A chunk that finds the input queue empty goes
+  // no chunk of the new connection can pass it. A drained end takes a cycle without a chunk, or
+  // goes first once half its queue is used. A chunk that finds the input queue empty goes
   // straight to S0 and saves the queue's cycle.
   logic reset_take;
+  logic chunk_waiting;
   logic s0_valid;
   rxb_chunk_t s0_chunk;
 
   assign advance = !s4_stall;
-  assign reset_take = advance && i_reset_valid && !i_init_valid;
-  assign input_pop = advance && input_valid && !i_init_valid && !i_reset_valid;
+  assign reset_take = advance && i_reset_valid && !i_init_valid && !(drained_valid && drained_urgent);
+  assign chunk_waiting = input_valid || (i_chunk_valid && o_chunk_ready);
+  // The oldest end also goes first once it has waited DRAINED_PATIENCE cycles, and an urgent end
+  // goes ahead of a list reset too. An end that meets the list reset of a later enable finds the
+  // fill at zero, and the bound lets it pass before a byte of the new life can arrive.
+  logic [$clog2(DRAINED_PATIENCE+1)-1:0] drained_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_wait_r <= '0;
+    end else if (!drained_valid || drained_take) begin
+      drained_wait_r <= '0;
+    end else if (drained_wait_r != ($clog2(DRAINED_PATIENCE + 1))'(DRAINED_PATIENCE)) begin
+      drained_wait_r <= drained_wait_r + 1'b1;
+    end
+  end
+
+  assign drained_urgent = drained_count >= ($clog2(
+      DRAINED_DEPTH + 1
+  ))'(DRAINED_URGENT) || drained_wait_r == ($clog2(
+      DRAINED_PATIENCE + 1
+  ))'(DRAINED_PATIENCE);
+  assign drained_take = advance && drained_valid && !i_init_valid &&
+      (drained_urgent || (!i_reset_valid && !chunk_waiting));
+  assign input_pop = advance && input_valid && !i_init_valid && !i_reset_valid && !drained_take;
   assign direct_take = advance && !input_valid && !i_init_valid && !i_reset_valid &&
-      i_chunk_valid && o_chunk_ready;
-  assign s0_valid = reset_take || input_pop || direct_take;
+      !drained_take && i_chunk_valid && o_chunk_ready;
+  assign s0_valid = reset_take || input_pop || direct_take || drained_take;
   assign o_reset_ready = reset_take;
 
   always_comb begin
     s0_chunk = input_valid ? input_chunk : i_chunk;
-    if (i_reset_valid) begin
+    if (drained_take) begin
+      s0_chunk = '0;
+      s0_chunk.conn[CONN_A_W-1:0] = drained_conn;
+      s0_chunk.list = drained_list;
+    end else if (i_reset_valid) begin
       s0_chunk = '0;
       s0_chunk.conn[CONN_A_W-1:0] = i_reset_conn;
     end
@@ -222,7 +317,7 @@ module ero_rx_buf_write
   );
 
   always_comb begin
-    s2_tail = tail_of(s2_current, s2_chunk.list);
+    s2_tail = tail_of(s2_current.ctl, s2_current.data, s2_chunk.list);
     if (s4_valid && s4_chunk.conn == s2_chunk.conn) begin
       if (s4_reset) begin
         s2_tail.fill = '0;
@@ -301,8 +396,16 @@ module ero_rx_buf_write
     if (advance) begin
       s2_chunk <= s0_chunk;
       s2_reset <= reset_take;
+      s2_drained <= drained_take;
+      s2_drained_cell <= drained_cell;
+      s2_drained_offset <= drained_offset;
+      s2_drained_position <= drained_position;
       s4_chunk <= s2_chunk;
       s4_reset <= s2_reset;
+      s4_drained <= s2_drained;
+      s4_drained_cell <= s2_drained_cell;
+      s4_drained_offset <= s2_drained_offset;
+      s4_drained_position <= s2_drained_position;
       s4_word <= s2_current;
       s4_readback_cell <= s2_tail.cell_id;
       s4_readback_data <= s2_fresh ? i_readback_data : s2_readback_data;
@@ -331,13 +434,14 @@ module ero_rx_buf_write
   logic run_end;
   logic [RES_W-1:0] arrived;
   logic event_wanted;
+  logic chunk_event;
   rxb_chunk_t chunk;
 
   assign chunk = s4_chunk;
   assign s4_current = latest(
       s4_word, chunk.conn[CONN_A_W-1:0], last_write_valid, last_write_conn, last_write_word
   );
-  assign s4_tail = tail_of(s4_current, chunk.list);
+  assign s4_tail = tail_of(s4_current.ctl, s4_current.data, chunk.list);
 
   always_comb begin
     base = open_data_r;
@@ -378,21 +482,41 @@ module ero_rx_buf_write
     end
   end
 
-  assign run_end = !(s2_valid && !s2_reset && same_list(
+  assign run_end = !(s2_valid && !s2_reset && !s2_drained && same_list(
       s2_chunk.conn, s2_chunk.list, chunk.conn, chunk.list
   ));
   assign trigger = run_end || chunk.close || chunk.fence ||
       (chunk.list == LIST_DATA && chunk.seg_end) || (chunk.list == LIST_CTL && chunk.rec_end);
 
+  // REWIND
+  // The drained end must still be the tail's end. The stream position is compared as well as
+  // the cell and fill, because the cell may have been left, freed and taken again as the same
+  // list's tail while the end waited. A dirty open cell of the list holds bytes the drain has not
+  // seen, which the fill already tells, and is checked as well.
+  logic rewind;
+
+  assign rewind = s4_drained && !s4_current.stopped && s4_drained_offset != '0 &&
+      s4_tail.position == s4_drained_position && s4_tail.cell_id == s4_drained_cell &&
+      s4_tail.fill == s4_drained_offset &&
+      !(open_valid_r && open_dirty_r && open_conn_r == chunk.conn[CONN_A_W-1:0] &&
+        open_list_r == chunk.list);
+
+  assign o_rewind_valid = s4_valid && advance && s4_drained;
+  assign o_rewind_conn = chunk.conn[CONN_A_W-1:0];
+  assign o_rewind_list = chunk.list;
+  assign o_rewind_cell = s4_drained_cell;
+  assign o_rewind_offset = s4_drained_offset;
+  assign o_rewind_done = rewind;
+
   // A chunk without bytes rewrites the tail cell only when it is still open and dirty, so it
   // never needs a read-back.
   always_comb begin
-    s4_tail_next.fill = fill_sum[FILL_W-1:0];
+    s4_tail_next.fill = rewind ? '0 : fill_sum[FILL_W-1:0];
     s4_tail_next.position = s4_tail.position + POS_W'(chunk.nbytes);
     s4_tail_next.cell_id = cell_full ? i_free_cell : s4_tail.cell_id;
     tail_data = cell_full ? shifted[BEAT_W+:BEAT_W] : filled;
     if (chunk.nbytes == '0) begin
-      tail_dirty = !s4_reset && open_dirty_r && open_valid_r &&
+      tail_dirty = !s4_reset && !s4_drained && open_dirty_r && open_valid_r &&
           open_conn_r == chunk.conn[CONN_A_W-1:0] && open_list_r == chunk.list;
     end else begin
       tail_dirty = s4_tail_next.fill != '0;
@@ -435,11 +559,13 @@ module ero_rx_buf_write
   end
 
   assign arrived = RES_W'(chunk.nbytes) + RES_W'(chunk.credit_free) + RES_W'(chunk.credit_retire);
-  assign event_wanted = chunk.nbytes != '0 || chunk.credit_free != '0 || chunk.credit_retire != '0 ||
+  assign event_wanted = chunk_event || rewind;
+  assign chunk_event = chunk.nbytes != '0 || chunk.credit_free != '0 || chunk.credit_retire != '0 ||
       chunk.close || chunk.fence;
 
+  // Every drained end waits for event room, so the stall does not wait for the tail compare.
   assign s4_stall = s4_valid && ((cell_full && !i_free_valid) || !i_push_room ||
-                                 (event_wanted && !i_event_room) ||
+                                 ((chunk_event || s4_drained) && !i_event_room) ||
                                  (s4_reset && !i_head_reset_room) ||
                                  (s4_readback && !s4_have && !s4_fresh));
 
@@ -451,7 +577,7 @@ module ero_rx_buf_write
   assign o_event_valid = s4_valid && advance && event_wanted;
   assign o_event_conn = chunk.conn[CONN_A_W-1:0];
   assign o_event_arrived = arrived;
-  assign o_event_freed = RES_W'(chunk.credit_free);
+  assign o_event_freed = RES_W'(chunk.credit_free) + (rewind ? RES_W'(s4_drained_offset) : '0);
   assign o_event_retired = RES_W'(chunk.credit_retire);
   assign o_event_close = chunk.close;
   assign o_event_fence = chunk.fence;
@@ -483,13 +609,18 @@ module ero_rx_buf_write
     end else begin
       write_word.data = s4_tail_next;
     end
+    if (chunk.close || chunk.fence) begin
+      write_word.stopped = 1'b1;
+    end
     if (s4_reset) begin
       write_word.data.fill = '0;
       write_word.ctl.fill  = '0;
+      write_word.stopped   = 1'b0;
     end
     if (i_init_valid) begin
       write_valid = 1'b1;
       write_conn = i_init_index;
+      write_word.stopped = 1'b0;
       write_word.data = '{cell_id: CELL_W'(2 * int'(i_init_index)), fill: '0, position: '0};
       write_word.ctl = '{cell_id: CELL_W'(2 * int'(i_init_index) + 1), fill: '0, position: '0};
     end
@@ -545,6 +676,19 @@ module ero_rx_buf_write
       i_chunk_valid && !o_chunk_ready |=> i_chunk_valid && $stable(
       i_chunk
   ));
+
+  // The drain has room for every answer, because it sends no more ends than its queue holds.
+  a_drained_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drained_valid |-> drained_push_ready);
+
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {reset_take, drained_take, input_pop, direct_take}
+  ));
+
+  a_rewind_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid && s4_drained |-> !cell_full && o_push_valid == '0 && !chunk.close && !chunk.fence);
 
   a_open_cell_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,7 @@ module fv_ero_rx_buf_credit
     input logic       i_chunk_close,
     input logic       i_chunk_fence,
     input logic [6:0] i_chunk_released,
+    input logic [5:0] i_chunk_drained,  // a list read to its end, freed with no byte arriving
 
     input logic       i_drain_valid,
     input logic [1:0] i_drain_conn,
@@ -96,6 +97,7 @@ module fv_ero_rx_buf_credit
   logic chunk_close;
   logic chunk_fence;
   logic [6:0] chunk_released;
+  logic [5:0] chunk_drained;
   logic [CREDIT_W:0] chunk_arrived;
   logic drain_valid;
   logic [1:0] drain_conn;
@@ -143,6 +145,7 @@ module fv_ero_rx_buf_credit
   assign chunk_close = i_chunk_close;
   assign chunk_fence = i_chunk_fence;
   assign chunk_released = i_chunk_released;
+  assign chunk_drained = i_chunk_drained;
   assign chunk_arrived = (CREDIT_W + 1)'(chunk_record) + (CREDIT_W + 1)'(chunk_freed) +
       (CREDIT_W + 1)'(chunk_retired);
   assign drain_conn = i_drain_conn;
@@ -174,7 +177,7 @@ module fv_ero_rx_buf_credit
       .i_chunk_event_valid   (chunk_valid),
       .i_chunk_event_conn    (chunk_conn),
       .i_chunk_event_arrived (chunk_arrived),
-      .i_chunk_event_freed   ((CREDIT_W + 1)'(chunk_freed)),
+      .i_chunk_event_freed   ((CREDIT_W + 1)'(chunk_freed) + (CREDIT_W + 1)'(chunk_drained)),
       .i_chunk_event_retired ((CREDIT_W + 1)'(chunk_retired)),
       .i_chunk_event_close   (chunk_close),
       .i_chunk_event_fence   (chunk_fence),
@@ -256,8 +259,8 @@ module fv_ero_rx_buf_credit
     // Configuration as the mode table commits it: writes at least CFG_GAP cycles apart, G of two
     // cells or more, G and K locked while enabled, the sum of G within the buffer, and a disable
     // only once the fence has flushed the lists. An enable comes once the close and every event
-    // of the connection's previous life have been applied and its grants have left, and that life
-    // then holds no record byte.
+    // of the connection's previous life have been applied, and that life then holds no record
+    // byte. A grant of it may still wait on rxcr.
     if (cfg_valid) begin
       assume (cfg_age >= 3'(CFG_GAP - 1));
       assume (guar_cells >= 5'd2 && guar_cells <= 5'(TOTAL / CELL_BYTES));
@@ -271,14 +274,15 @@ module fv_ero_rx_buf_credit
         assume (held[cfg_conn] == '0);
         assume (!opened[cfg_conn] || (dut.u_credit_check.closed[cfg_conn] &&
                                       dut.u_credit_check.flushed[cfg_conn] &&
-                                      dut.u_credit_check.i_idle));
+                                      dut.u_credit_check.i_settled));
       end
     end
 
     // Chunk events as the write side sends them: only with room, bytes only against credit taken
     // on rxcr, at most one chunk of record bytes and one slice of freed and retired bytes, no
     // record byte after the fence marker, one marker and one close, and released tail bytes only
-    // with the close. After the close only a bare marker may follow.
+    // with the close. A list read to its end frees its bytes in the tail cell, fewer than a cell,
+    // and never after the marker or the close. After the close only a bare marker may follow.
     if (chunk_valid) begin
       assume (chunk_room && opened[chunk_conn]);
       assume (ghost_t'(chunk_arrived) <= unused[chunk_conn]);
@@ -292,6 +296,11 @@ module fv_ero_rx_buf_credit
         assume (chunk_released == '0);
       end
       if (chunk_closed) assume (chunk_fence && !chunk_close && chunk_arrived == '0);
+      if (chunk_closed || chunk_marked) assume (chunk_drained == '0);
+      assume (ghost_t'(chunk_drained) + ghost_t'(chunk_released) <=
+              chunk_held + ghost_t'(chunk_record));
+    end else begin
+      assume (chunk_drained == '0);
     end
 
     // Drain events: whole cells of record bytes, none after the flush, and the flush only after
@@ -302,7 +311,7 @@ module fv_ero_rx_buf_credit
       if (drain_flush) assume (dut.u_credit_check.marked[drain_conn]);
     end
     if (chunk_valid && drain_valid && chunk_conn == drain_conn) begin
-      assume (drained + ghost_t'(chunk_released) <= drain_held);
+      assume (drained + ghost_t'(chunk_released) + ghost_t'(chunk_drained) <= drain_held);
     end
   end
 
@@ -310,6 +319,15 @@ module fv_ero_rx_buf_credit
   // Covers that show the checks meet the states they are about
 `ifdef FV_COVER
   logic idle;
+  logic [CONNS-1:0] drained_seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_seen <= '0;
+    end else if (chunk_valid && chunk_drained != '0) begin
+      drained_seen[chunk_conn] <= 1'b1;
+    end
+  end
 
   assign idle = dut.u_credit_check.i_idle;
 
@@ -317,6 +335,9 @@ module fv_ero_rx_buf_credit
     if (init_done) begin
       // Credit freed and granted again
       cover (idle && dut.u_credit_check.freed[0] != '0 &&
+             dut.u_credit_check.granted[0] > ghost_t'({OPEN_GUAR[0], 6'd0}));
+      // A list read to its end frees its tail bytes, which are granted again
+      cover (idle && drained_seen[0] &&
              dut.u_credit_check.granted[0] > ghost_t'({OPEN_GUAR[0], 6'd0}));
       // Fenced with unused credit still reserved
       cover (idle && dut.u_credit_check.marked[0] && unused[0] != '0 &&

@@ -44,6 +44,10 @@ module fv_ero_rx_buf_credit_check
     input logic                       i_grant_valid,     // a grant enters the rxcr queue
     input logic        [CONN_A_W-1:0] i_grant_conn,
     input logic signed [   RES_W+1:0] i_pool,
+    input logic                       i_kept_valid,      // a close reaches the engine's S2
+    input logic        [CONN_A_W-1:0] i_kept_conn,
+    input logic        [   RES_W-1:0] i_kept_bytes,      // grant on rxcr the close keeps
+    input logic                       i_settled,         // no event in flight
     input logic                       i_idle             // no event or grant in flight
 );
 
@@ -54,7 +58,10 @@ module fv_ero_rx_buf_credit_check
 
   // PORT GHOSTS
   // Counted per connection from its enable: credit taken on rxcr, bytes arrived, bytes freed
-  // (freed at once, released tail bytes and drained cells) and bytes retired.
+  // (freed at once, drained list ends, released tail bytes and drained cells) and bytes retired.
+  // A grant offered on rxcr when the close reaches the engine is kept: it stays reserved until
+  // the next configuration write, which retires it if it has left and otherwise counts it
+  // towards the new life.
   ghost_t [CONNS-1:0] granted;
   ghost_t [CONNS-1:0] arrived;
   ghost_t [CONNS-1:0] freed;
@@ -66,6 +73,9 @@ module fv_ero_rx_buf_credit_check
   logic [CONNS-1:0] stopped;  // fenced or closed, and seen so with nothing in flight
   logic [CONNS-1:0][CREDIT_W-1:0] guar;
   logic [CONNS-1:0][CREDIT_W-1:0] cap;
+  ghost_t [CONNS-1:0] kept;
+  logic [CONNS-1:0] kept_left;  // the kept grant has been taken on rxcr
+  logic [CONNS-1:0] after_close;  // the close has reached S2, up to the next enable
 
   // ENGINE STATE
   // The engine's reservation, share and flags as its last stage wrote them
@@ -103,6 +113,8 @@ module fv_ero_rx_buf_credit_check
       state_closed <= '0;
       state_fenced <= '0;
       alloc_total <= '0;
+      kept_left <= '0;
+      after_close <= '0;
       for (int conn = 0; conn < CONNS; conn++) begin
         granted[conn] <= '0;
         arrived[conn] <= '0;
@@ -110,6 +122,7 @@ module fv_ero_rx_buf_credit_check
         retired[conn] <= '0;
         guar[conn] <= '0;
         cap[conn] <= '0;
+        kept[conn] <= '0;
         reserved[conn] <= '0;
         share[conn] <= '0;
         state_guar[conn] <= '0;
@@ -121,6 +134,8 @@ module fv_ero_rx_buf_credit_check
         ghost_t arrived_next;
         ghost_t freed_next;
         ghost_t retired_next;
+        ghost_t kept_now;
+        logic kept_left_now;
         granted_next = granted[conn];
         arrived_next = arrived[conn];
         freed_next   = freed[conn];
@@ -132,6 +147,26 @@ module fv_ero_rx_buf_credit_check
           guar[conn] <= i_cfg.mode.guar;
           cap[conn] <= i_cfg.mode.cap;
         end
+        // Kept grants. A configuration write samples whether the kept grant still waits, in the
+        // cycle it is taken, and is applied after a close that reaches S2 in that cycle.
+        kept_now = kept[conn];
+        kept_left_now = kept_left[conn];
+        if (i_kept_valid && int'(i_kept_conn) == conn) begin
+          kept_now = ghost_t'(i_kept_bytes);
+          kept_left_now = 1'b0;
+          after_close[conn] <= 1'b1;
+        end
+        if (i_cfg_valid && int'(i_cfg.conn) == conn && (cfg_enabling[conn] || kept_left_now)) begin
+          kept_now = '0;
+        end
+        if (o_rxcr_valid && i_rxcr_ready && int'(o_rxcr.conn) == conn &&
+            (after_close[conn] || (i_kept_valid && int'(i_kept_conn) == conn))) begin
+          kept_left_now = 1'b1;
+        end
+        kept[conn] <= kept_now;
+        kept_left[conn] <= kept_left_now;
+        if (cfg_enabling[conn]) after_close[conn] <= 1'b0;
+
         if (cfg_enabling[conn]) begin
           granted_next = '0;
           arrived_next = '0;
@@ -218,7 +253,8 @@ module fv_ero_rx_buf_credit_check
   for (genvar conn = 0; conn < CONNS; conn++) begin : g_conn
     ghost_t owed;  // granted minus freed and retired, with the close retiring what never came
 
-    assign owed = (closed[conn] ? arrived[conn] : granted[conn]) - freed[conn] - retired[conn];
+    assign owed = (closed[conn] ? arrived[conn] + kept[conn] : granted[conn]) - freed[conn] -
+        retired[conn];
 
     // Conservation, judged when nothing of any connection is in flight
     a_conservation :
@@ -257,7 +293,21 @@ module fv_ero_rx_buf_credit_check
     a_empty_after_fence_and_close :
     assert property (@(posedge i_clk)
         !started || !i_rst_n || !i_idle || !(flushed[conn] && closed[conn]) ||
-        arrived[conn] != freed[conn] + retired[conn] || reserved[conn] == '0);
+        arrived[conn] != freed[conn] + retired[conn] || wide_t'(reserved[conn]) == wide_t'(kept[conn]));
+
+    // The grant a close keeps is the one offered on rxcr at that moment (taken in that cycle or
+    // later), and after the close no other grant of the connection leaves.
+    a_kept_is_offered :
+    assert property (@(posedge i_clk)
+        !started || !i_rst_n || !(i_kept_valid && int'(i_kept_conn) == conn) ||
+        i_kept_bytes == '0 || (o_rxcr_valid && int'(o_rxcr.conn) == conn &&
+                               RES_W'(o_rxcr.bytes) == i_kept_bytes));
+
+    a_only_kept_after_close :
+    assert property (@(posedge i_clk)
+        !started || !i_rst_n || !after_close[conn] || cfg_enabling[conn] ||
+        !(o_rxcr_valid && i_rxcr_ready && int'(o_rxcr.conn) == conn) ||
+        (!kept_left[conn] && ghost_t'(o_rxcr.bytes) == kept[conn]));
   end
 
 endmodule

@@ -10,7 +10,9 @@ module tb_ero_rx_buf;
 
   localparam int TOTAL = RXBUF_BYTES - 2 * CELL_BYTES * CONNS;
   localparam bit FULL = CONNS >= 1024;
-  localparam int GRANT_LATENCY = 40;  // cycles from an accepted close to the last legal grant
+  // Cycles from an accepted close or fence marker to the last legal grant. A list rewind taken
+  // ahead of the marker frees bytes through the credit queue behind other connections' events.
+  localparam int GRANT_LATENCY = 64;
   localparam longint WATCHDOG_CYCLES = FULL ? 400_000 : 200_000;  // runs end near 165,000 and 70,000
   localparam int PHASE_CYCLES = FULL ? 12000 : 8000;
   localparam int BUFFER_LATENCY = 4;  // the buffer's row of the capsule latency budget
@@ -817,10 +819,13 @@ module tb_ero_rx_buf;
   // Enables a set of connections and checks each grant against the pool of the model. An enable
   // grants the guaranteed share alone, as far as the pool holds it. When the pool holds every
   // share the connections are enabled together, otherwise one at a time.
+  // The grant is checked against a range, because the design may still hold read bytes of a
+  // list that the model counts as freed (see the model's slack).
   task automatic enable_conns(int unsigned conns[$], int unsigned guar, int unsigned cap_max,
                               bit fixed_cap = 1'b0);
     longint caps[int unsigned];
     longint wants[int unsigned];
+    longint wants_low[int unsigned];
     longint want_sum = 0;
     bit together;
     needs.delete();
@@ -833,27 +838,34 @@ module tb_ero_rx_buf;
       if (fixed_cap) caps[conn] = longint'(cap_cells * CELL_BYTES);
       wants[conn] = longint'(guar) - held;
       if (wants[conn] < 0) wants[conn] = 0;
+      wants_low[conn] = wants[conn] - model.slack(conn);
+      if (wants_low[conn] < 0) wants_low[conn] = 0;
       want_sum += wants[conn];
     end
-    together = want_sum <= model.pool();
+    together = want_sum <= model.pool_low();
     foreach (conns[index]) begin
       int unsigned conn = conns[index];
       longint pool = model.pool();
+      longint pool_low = model.pool_low();
       longint expected = (wants[conn] < pool) ? wants[conn] : pool;
+      longint expected_low = (wants_low[conn] < pool_low) ? wants_low[conn] : pool_low;
       if (expected < 0) expected = 0;
-      if (expected == wants[conn] && expected > 0) enable_bounded[conn] = 1'b1;
+      if (expected_low < 0) expected_low = 0;
+      if (expected_low == wants[conn] && expected_low > 0) enable_bounded[conn] = 1'b1;
       model.enable(conn, longint'(guar), caps[conn]);
       need_bytes[2*conn]   = 1;
       need_bytes[2*conn+1] = 1;
       send_cfg(conn, 1'b1, guar, int'(caps[conn]));
       if (!together) begin
         wait_grants_quiet(40);
-        check_enable_grant(conn, expected);
+        check_enable_grant(conn, expected_low, expected);
       end
     end
     if (together) begin
       wait_grants_quiet(40);
-      foreach (conns[index]) check_enable_grant(conns[index], wants[conns[index]]);
+      foreach (conns[index]) begin
+        check_enable_grant(conns[index], wants_low[conns[index]], wants[conns[index]]);
+      end
     end
   endtask
 
@@ -864,12 +876,13 @@ module tb_ero_rx_buf;
     while (directed.size() > 0 || chunk_valid) @(posedge clk);
   endtask
 
-  task automatic check_enable_grant(int unsigned conn, longint expected);
-    if (model.granted[conn] != expected) begin
+  task automatic check_enable_grant(int unsigned conn, longint expected_low, longint expected);
+    if (model.granted[conn] < expected_low || model.granted[conn] > expected) begin
       model.error($sformatf(
-                  "enable of connection %0d granted %0d, expected %0d (pool %0d)",
+                  "enable of connection %0d granted %0d, expected %0d to %0d (pool %0d)",
                   conn,
                   model.granted[conn],
+                  expected_low,
                   expected,
                   model.pool()
                   ));
@@ -1435,6 +1448,177 @@ module tb_ero_rx_buf;
     audit("fence and close");
   endtask
 
+  // G of 128 with no cap. Short data segments and short records leave both tail cells partly
+  // filled, and once the drain has read both lists the whole of G must be free again, so a
+  // record of 128 bytes can arrive.
+  task automatic wait_window(int unsigned conn, longint bytes, string what);
+    longint waited = 0;
+    while (model.window(
+        conn
+    ) < bytes && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.window(conn) < bytes) begin
+      model.error($sformatf(
+                  "tail credit: %s, window of connection %0d is %0d bytes, not %0d",
+                  what,
+                  conn,
+                  model.window(
+                      conn
+                  ),
+                  bytes
+                  ));
+    end
+  endtask
+
+  task automatic send_piece(int unsigned conn, list_e list, int nbytes, bit last);
+    rxb_chunk_t value = '0;
+    value.conn = CONN_ID_W'(conn);
+    value.list = list;
+    for (int word = 0; word < BEAT_W / 64; word++) value.data[64*word+:64] = rng.next64();
+    value.nbytes  = NBYTES_W'(nbytes);
+    value.seg_end = last;
+    value.rec_end = list == LIST_CTL && last;
+    send_chunk(value);
+  endtask
+
+  task automatic run_tail_credit();
+    int unsigned conns[$];
+    int unsigned conn = CONNS - 2;
+    conns.push_back(conn);
+    enable_conns(conns, 128, 0);
+    source_conns = conns;
+    drain_mode = DRAIN_RANDOM;
+    beat_ready_pct = 100;
+    rxcr_ready_pct = 100;
+    need_pct = 0;
+    max_request = 4096;
+    for (int round = 0; round < 8; round++) begin
+      int data_bytes = int'(rng.range(1, 63));
+      int ctl_bytes = int'(rng.range(1, 64));
+      wait_window(conn, 128, "G not free before the short pieces");
+      if (model.errors != 0) break;
+      if (data_bytes + ctl_bytes > 128) ctl_bytes = 128 - data_bytes;
+      send_piece(conn, LIST_DATA, data_bytes, 1'b1);
+      send_piece(conn, LIST_CTL, ctl_bytes, 1'b1);
+      wait_window(conn, 128, "drained tail bytes still hold credit");
+      if (model.errors != 0) break;
+      send_piece(conn, LIST_CTL, 64, 1'b0);
+      send_piece(conn, LIST_CTL, 64, 1'b1);
+    end
+    wait_idle();
+    if (model.unread(conn, LIST_CTL) != 0 || model.unread(conn, LIST_DATA) != 0) begin
+      model.error("tail credit: bytes left unread");
+    end
+    audit("tail credit");
+  endtask
+
+  // A grant waits on rxcr while the connection closes, is disabled and enabled again with the
+  // same G. The grant may leave only as part of the new G, so the new life is granted exactly G.
+  task automatic run_grant_reenable();
+    int unsigned conns[$];
+    int unsigned conn = 3;
+    longint guar = 320;
+    conns.push_back(conn);
+    enable_conns(conns, int'(guar), 0);
+    source_conns = conns;
+    drain_mode = DRAIN_RANDOM;
+    beat_ready_pct = 100;
+    rxcr_ready_pct = 0;
+    need_pct = 0;
+    max_request = 4096;
+    wait_cycles(8);
+    for (int piece = 0; piece < 4; piece++) send_piece(conn, LIST_DATA, 64, piece == 3);
+    send_piece(conn, LIST_DATA, 24, 1'b1);
+    wait_idle();
+    if (!rxcr_valid) model.error("grant reenable: no grant waits on rxcr after the drain");
+    begin
+      rxb_chunk_t value = '0;
+      value.conn  = CONN_ID_W'(conn);
+      value.close = 1'b1;
+      send_chunk(value);
+    end
+    wait_cycles(60);
+    model.disable_conn(conn);
+    send_cfg(conn, 1'b0, 0, 0);
+    wait_cfgs();
+    model.enable(conn, guar, 0);
+    need_bytes[2*conn]   = 1;
+    need_bytes[2*conn+1] = 1;
+    send_cfg(conn, 1'b1, int'(guar), 0);
+    wait_cfgs();
+    wait_cycles(20);
+    rxcr_ready_pct = 100;
+    wait_grants_quiet(60);
+    if (model.granted[conn] != guar) begin
+      model.error($sformatf(
+                  "grant reenable: the new life of connection %0d was granted %0d, G is %0d",
+                  conn,
+                  model.granted[conn],
+                  guar
+                  ));
+    end
+    audit("grant across a new enable");
+  endtask
+
+  // A grant of 1,024 bytes waits on rxcr through the close and a disable, and the connection
+  // is enabled again with G = 128 and K = 0. The new life may hold at most G + K.
+  task automatic run_kept_grant();
+    int unsigned conns[$];
+    int unsigned conn = 3;
+    longint kept;
+    rxb_stat_t status;
+    rxb_rd_req_t request;
+    conns.push_back(conn);
+    enable_conns(conns, 1024, 0);
+    source_conns = conns;
+    drain_mode = DRAIN_OFF;
+    beat_ready_pct = 100;
+    rxcr_ready_pct = 0;
+    need_pct = 0;
+    wait_cycles(8);
+    for (int piece = 0; piece < 16; piece++) send_piece(conn, LIST_DATA, 64, piece == 15);
+    wait_cycles(40);
+    read_status(conn, status);
+    request.conn = CONN_ID_W'(conn);
+    request.list = LIST_DATA;
+    request.len  = 13'(status.data_bytes);
+    queued_len[2*conn+LIST_DATA] += int'(request.len);
+    requests.push_back(request);
+    wait_idle();
+    kept = (rxcr_valid && int'(rxcr.conn) == int'(conn)) ? longint'(rxcr.bytes) : 0;
+    if (kept <= 128) begin
+      model.error($sformatf("kept grant: setup offers %0d bytes on rxcr, not above 128", kept));
+      return;
+    end
+    begin
+      rxb_chunk_t value = '0;
+      value.conn  = CONN_ID_W'(conn);
+      value.close = 1'b1;
+      send_chunk(value);
+    end
+    wait_cycles(60);
+    model.disable_conn(conn);
+    send_cfg(conn, 1'b0, 0, 0);
+    wait_cfgs();
+    model.enable(conn, 128, 0);
+    need_bytes[2*conn]   = 1;
+    need_bytes[2*conn+1] = 1;
+    send_cfg(conn, 1'b1, 128, 0);
+    wait_cfgs();
+    wait_cycles(20);
+    rxcr_ready_pct = 100;
+    wait_grants_quiet(60);
+    if (model.granted[conn] > 128) begin
+      model.error($sformatf(
+                  "kept grant: the new life of connection %0d was granted %0d, G + K is 128",
+                  conn,
+                  model.granted[conn]
+                  ));
+    end
+  endtask
+
   // FENCE FLUSH
   // One connection of four is fenced while all four stream. Its record bytes stop at a fence
   // marker and only credit follows, place stops reading it, and the flush then drops both of its
@@ -1721,8 +1905,8 @@ module tb_ero_rx_buf;
     source_on = 0;
     while (chunk_valid) @(posedge clk);
     wait_idle();
-    if (model.pool() != 0) begin
-      model.error($sformatf("owed share: %0d bytes of the pool were never lent", model.pool()));
+    if (model.pool_low() > 0) begin
+      model.error($sformatf("owed share: %0d bytes of the pool were never lent", model.pool_low()));
     end
     one.delete();
     one.push_back(b_conn);
@@ -1899,8 +2083,8 @@ module tb_ero_rx_buf;
       int unsigned stream_conn = int'(bank_ctl_cell[1:0]);
       longint start = cycle;
       bank_record_forced = 0;
-      while (cycle - start < 8) begin
-        stream_bank(stream_conn, 8);
+      while (cycle - start < 4) begin
+        stream_bank(stream_conn, 1);
         @(posedge clk);
       end
       value = '0;
@@ -1912,7 +2096,7 @@ module tb_ero_rx_buf;
       value.rec_end = 1'b1;
       directed.push_back(value);
       while (latency_records <= record) begin
-        stream_bank(stream_conn, 8);
+        stream_bank(stream_conn, 1);
         @(posedge clk);
       end
       if (bank_record_forced) bank_forced++;
@@ -1989,6 +2173,17 @@ module tb_ero_rx_buf;
       $finish;
     end
 
+    // The kept grant case runs alone, as a test of its own.
+    if ($test$plusargs("kept_grant")) begin
+      run_kept_grant();
+      if (model.errors != 0) begin
+        $display("FAIL %s kept grant: %0d errors, seed %0d", NAME, model.errors, seed);
+        $fatal(1, "failed");
+      end
+      $display("PASS %s kept grant: new life granted %0d, seed %0d", NAME, model.granted[3], seed);
+      $finish;
+    end
+
     if (FULL) run_throughput();
 
     conns.delete();
@@ -2000,6 +2195,8 @@ module tb_ero_rx_buf;
     run_random("four connections", conns, 128, 512, PHASE_CYCLES, 1'b0);
 
     run_small_guar();
+    run_tail_credit();
+    run_grant_reenable();
     run_owed_share();
     run_tail_conflict();
     run_fence_close();

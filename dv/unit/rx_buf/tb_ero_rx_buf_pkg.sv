@@ -12,10 +12,12 @@ package tb_ero_rx_buf_pkg;
   } expected_read_t;
 
   // STREAMS AND CREDIT
-  // Reservations follow the specification: granted minus freed and retired. Cells are freed when
-  // the read pointer leaves them, counted here when the request that moves it is accepted, so the
-  // model's reservation is never above the design's. At quiescence the two are equal. A list
-  // starts a new cell at every enable, so cells are counted from the position of that enable.
+  // Reservations follow the specification: granted minus freed and retired. Record bytes are
+  // counted as freed when the request that reads them is accepted. The design frees a cell when
+  // the read pointer leaves it, and the bytes of a list read up to its end once the write side
+  // finds no later byte, so it may hold up to 63 read bytes of each list longer. The model's
+  // reservation is therefore never above the design's, and at quiescence at most slack() below.
+  // With every list drained and closed the two are equal.
   class rxb_model;
     int unsigned conns;
     longint total;
@@ -38,7 +40,7 @@ package tb_ero_rx_buf_pkg;
     longint arrived[];
     longint freed[];
     longint retired[];
-    longint cells_at_enable[];
+    longint read_at_enable[];
     longint hold_cycle[];  // cycle at which the close or fence was accepted
     longint late_grants;
 
@@ -69,7 +71,7 @@ package tb_ero_rx_buf_pkg;
       arrived = new[conns];
       freed = new[conns];
       retired = new[conns];
-      cells_at_enable = new[conns];
+      read_at_enable = new[conns];
       hold_cycle = new[conns];
       ctl_bounds = new[conns];
       ctl_start = new[conns];
@@ -96,7 +98,7 @@ package tb_ero_rx_buf_pkg;
         arrived[conn] = 0;
         freed[conn] = 0;
         retired[conn] = 0;
-        cells_at_enable[conn] = 0;
+        read_at_enable[conn] = 0;
         hold_cycle[conn] = 0;
         ctl_bounds[conn].delete();
         ctl_bounds[conn].push_back(0);
@@ -112,30 +114,55 @@ package tb_ero_rx_buf_pkg;
       if (errors <= 20) $display("ERROR %s", text);
     endfunction
 
-    function longint cells_freed(int unsigned conn);
+    function longint bytes_read(int unsigned conn);
       longint sum = 0;
       for (int list = 0; list < 2; list++) begin
-        sum += (requested[2*conn+list] - origin[2*conn+list]) / CELL;
+        sum += requested[2*conn+list] - origin[2*conn+list];
       end
       return sum;
     endfunction
 
-    // After the close only full cells stay reserved, because the bytes of the tail cells are
-    // released at once.
+    // After the close only whole cells ahead of the tail cells stay reserved, because the bytes
+    // of the tail cells are released at once. Where the cells of a list start depends on when it
+    // was read to its end, so the lowest case is taken: every unread byte but 63 of each list.
     function longint held(int unsigned conn);
       longint sum = 0;
       for (int list = 0; list < 2; list++) begin
-        sum += CELL * ((written[2*conn+list] - origin[2*conn+list]) / CELL -
-                       (requested[2*conn+list] - origin[2*conn+list]) / CELL);
+        longint unread_bytes = written[2*conn+list] - requested[2*conn+list];
+        if (unread_bytes > CELL - 1) sum += unread_bytes - (CELL - 1);
       end
       return sum;
     endfunction
 
     function longint reserved(int unsigned conn);
       if (closed[conn]) return held(conn);
-      return base[conn] + granted[conn] - freed[conn] - retired[conn] - CELL * (cells_freed(
-          conn
-      ) - cells_at_enable[conn]);
+      return base[conn] + granted[conn] - freed[conn] - retired[conn] -
+          (bytes_read(conn) - read_at_enable[conn]);
+    endfunction
+
+    function longint slack(int unsigned conn);
+      longint sum = 0;
+      for (int list = 0; list < 2; list++) begin
+        longint read_bytes = requested[2*conn+list] - origin[2*conn+list];
+        longint unread_bytes = written[2*conn+list] - requested[2*conn+list];
+        if (closed[conn]) begin
+          if (unread_bytes > 0) sum += 2 * (CELL - 1);
+        end else if (read_bytes > 0) begin
+          sum += (read_bytes < CELL - 1) ? read_bytes : CELL - 1;
+        end
+      end
+      return sum;
+    endfunction
+
+    // The pool as the design may hold it at most bytes less
+    function longint pool_low();
+      longint sum = 0;
+      for (int conn = 0; conn < conns; conn++) begin
+        longint alloc = reserved(conn) + slack(conn);
+        if (enabled[conn] && alloc < guar[conn]) alloc = guar[conn];
+        sum += alloc;
+      end
+      return total - sum;
     endfunction
 
     function longint window(int unsigned conn);
@@ -162,7 +189,7 @@ package tb_ero_rx_buf_pkg;
       arrived[conn] = 0;
       freed[conn] = 0;
       retired[conn] = 0;
-      cells_at_enable[conn] = cells_freed(conn);
+      read_at_enable[conn] = bytes_read(conn);
     endfunction
 
     function void disable_conn(int unsigned conn);
@@ -171,7 +198,7 @@ package tb_ero_rx_buf_pkg;
       arrived[conn] = 0;
       freed[conn] = 0;
       retired[conn] = 0;
-      cells_at_enable[conn] = cells_freed(conn);
+      read_at_enable[conn] = bytes_read(conn);
       closed[conn] = 0;
       enabled[conn] = 0;
     endfunction
@@ -211,7 +238,7 @@ package tb_ero_rx_buf_pkg;
 
       // The pool tops a connection up only after it has freed bytes. Frees are counted here no
       // later than in the design, so the check never fires early.
-      released = freed[conn] + retired[conn] + longint'(cells_freed(conn) != cells_at_enable[conn]);
+      released = freed[conn] + retired[conn] + (bytes_read(conn) - read_at_enable[conn]);
       now_reserved = reserved(conn);
       if (now_reserved > guar[conn] && released == 0) begin
         error($sformatf(
