@@ -73,15 +73,15 @@ per beat.
 Ingress reads a PDU's layout from its common header (HLEN, PDO, PLEN, and the
 HDGSTF and DDGSTF flags) and marks the regions:
 
-============  ====================================================
-region        bytes of the PDU
-============  ====================================================
-header        0 .. HLEN-1
-header digest HLEN .. HLEN+3, when HDGSTF is set
-pad           HLEN+hd .. PDO-1, when PDO is not zero
-data          PDO .. PLEN-dd-1, or HLEN+hd .. PLEN-dd-1 when PDO is zero
-data digest   PLEN-4 .. PLEN-1, when DDGSTF is set
-============  ====================================================
+=============  ====================================================
+region         bytes of the PDU
+=============  ====================================================
+header         0 .. HLEN-1
+header digest  HLEN .. HLEN+3, when HDGSTF is set
+pad            HLEN+hd .. PDO-1, when PDO is not zero
+data           PDO .. PLEN-dd-1, or HLEN+hd .. PLEN-dd-1 when PDO is zero
+data digest    PLEN-4 .. PLEN-1, when DDGSTF is set
+=============  ====================================================
 
 Here hd and dd are 4 when the digest is present, else 0. Ingress raises a
 framing fault (``ERR_FRAMING``) and discards the rest of the connection's bytes
@@ -147,11 +147,12 @@ byte 0 bit 0 set when the digest was wrong and the other bytes zero.
 A record is never longer than the wire bytes it stands for. Credit is settled
 per PDU: the first header bytes, as many as the record header and descriptor
 are long (all captured bytes for a raw PDU), stay reserved until the drain
-frees their cell. Every other byte that does not become a record byte (the
-rest of the header, the header digest, pad, bytes beyond the raw capture
-limit) is freed as soon as it is parsed (``credit_free``). Discarded bytes
-(``credit_retire``) are granted again like freed bytes while the connection is
-enabled, not fenced and not closed, and retired without a new grant otherwise.
+frees their cell or reads their list to its end. Every other byte that does
+not become a record byte (the rest of the header, the header digest, pad,
+bytes beyond the raw capture limit) is freed as soon as it is parsed
+(``credit_free``). Discarded bytes (``credit_retire``) are granted again like
+freed bytes while the connection is enabled, not fenced and not closed, and
+retired without a new grant otherwise.
 
 The hold stamps come from a table of ``CONTEXTS`` entries (valid, connection,
 generation, record number), swept at reset in ``CONTEXTS`` cycles. A C2HData
@@ -221,6 +222,39 @@ chunk of a list whose tail cell is partly filled reads the tail back
 successor cell is taken from the free-cell FIFO only when a cell fills, and
 its pointer is stored with the cell.
 
+List rewind. The ready logic tells the drain, for every request in order,
+whether it takes every readable byte of its list. A control request gets this
+flag with its length and the stream position where the request ends. A data
+request does not wait for them, and the end of a data read is paired with its
+flag and position after the read. The drain reports every such read that ends
+inside a cell (connection, list, cell, offset and end position) to the write
+side, which runs the report through its pipeline like a chunk without bytes. A
+report takes a cycle without a chunk, and goes ahead of chunks and list resets
+once four reports wait or the oldest has waited 15 cycles. If the cell is
+still the list's tail, its fill equals the offset and the list's stream
+position equals the end position, the list is empty: its fill is set to zero,
+the offset's bytes are freed in a credit event, and the answer to the drain
+sets the head of that list to byte 0 of the same cell. The position is
+compared because requests of the connection are still loaded while a report
+waits, so the cell can be left, freed and taken again as the same list's tail
+with the same fill. The next chunk then writes the cell from byte 0 and needs
+no read-back. The drain applies the answer through its head write register,
+after one cycle of the head RAM's read port. The head word is taken from the
+walker, the head write register or the last write when one of them holds the
+connection, and the rewind waits while the walker works on the connection. A
+held first cell of the list is dropped with it. From the answer until it is
+applied, no request of the connection is loaded, so none starts from the old
+head. A request is loaded only while the open reports and the data ends
+waiting for their flags leave room for two more in the answer queue (8), so
+the drain holds a read rather than drop its report. A report leaves at least
+one cycle after the bank read of its last cell was granted, so the next chunk
+can't rewrite the cell ahead of that read. A close or fence marker chunk sets
+a stop bit in the tail word as it leaves the fill stage. A report behind it
+finds the bit through the same forwarding as the fill and rewinds nothing, and
+the close releases the fill left by a report ahead of it. Without the rewind a
+connection whose G is one header long could hold G in two partly filled tail
+cells whose bytes were read, and no byte could arrive to fill them.
+
 The write side is a three-stage pipeline: the tail RAM read (a chunk that
 finds the input queue empty is read in its arrival cycle), the read-back
 decision, made on the RAM's read data and sent to the banks in the same cycle,
@@ -275,15 +309,18 @@ yet freed) against a guaranteed share G and a cap K from the shared pool. G
 and K are multiples of 64. Enabling a connection grants min(G, pool). A
 shortfall is owed, and the connection waits in the wait FIFO, where a debt is
 served from returning pool bytes before any loan. A cell freed by the drain
-frees its 64 record bytes, and ``credit_free`` bytes free at once, as do
+frees its 64 record bytes, a rewound list the bytes of its tail cell, and
+``credit_free`` bytes free at once, as do
 ``credit_retire`` bytes on a connection that is enabled, not fenced and not
 closed. Freed bytes are granted again, from the connection's own share first
 and then from the pool up to K. The pool lends beyond G only against bytes the
 connection has freed, never with the enable. A connection that could not be
 topped up waits in a FIFO for pool space, so no loop scans the connections.
-Granted bytes go out on rxcr. Events enter the engine through short queues
-(``ero_rx_buf_admit``), and an event waits while one of its own connection is
-still in the engine's pipeline.
+Granted bytes go out on rxcr through a queue of 16 grants, where a grant
+joins the newest entry of its connection when the queue holds at least two
+entries, so the entry offered on rxcr never changes. Events enter the engine
+through short queues (``ero_rx_buf_admit``), and an event waits while one of
+its own connection is still in the engine's pipeline.
 
 The engine takes configuration writes at least 4 cycles apart, which the mode
 commit sequence of ``ero_ctl`` always leaves. When the pool holds G, the grant
@@ -294,7 +331,19 @@ After the close flag of a connection has arrived, freed and discarded bytes
 return to the share or pool without a new grant, both partly filled tail cells
 are released at once (no byte will join them), and a waiting entry for the
 connection is dropped when it reaches the head of the wait FIFO. The rule holds
-until the connection is enabled again.
+until the connection is enabled again. When the close reaches the engine's
+second stage, the connection's grants in the rxcr queue are dropped, except
+the head when it is the connection's, because an offered grant can't be
+withdrawn. That grant's bytes stay outstanding. The next
+configuration write of the connection samples whether it still waits, in the
+cycle the write reaches the buffer: if it has left, the write retires its
+bytes, and if not, they stay granted, so an enable grants G less them. When
+the grant is larger than the new G + K, the connection then holds more than
+G + K, and the pool lacks the difference that GUAR_FREE counts as free. A
+grant that leaves between the write to MODE_CMD and the sample is retired
+although it left after the write. Between a disable and the next commit a
+waiting grant's bytes stay reserved, so the pool holds that much less than
+GUAR_FREE says.
 
 Fence flush. A marker bit per connection is set when its fence marker chunk
 leaves the fill stage and cleared by the list reset of the next enable. On
@@ -302,12 +351,13 @@ leaves the fill stage and cleared by the list reset of the next enable. On
 nor the readable event queues hold an entry of the connection. The ready logic
 then sets the requested position of both lists to their readable position,
 which drops their bytes, ready bits and status, and passes the dropped lengths
-to the drain. The drain frees (head offset + length) / 64 cells of each list,
-data first, walking the next pointers without reading the banks. The tail
-cells stay with the lists, and the close releases their bytes. The walk uses
-cycles in which the walker is idle and no request waits, and after 8 cycles
-without one it claims a cycle, so a busy drain loses at most one cycle in
-nine. The freed cells reach the credit engine as one event that also fences
+to the drain. The drain reads the heads once no rewind report is open, and
+loads no request until then. It frees (head offset + length) / 64 cells of
+each list, data first, walking the next pointers without reading the banks.
+The tail cells stay with the lists, and the close releases their bytes. The
+walk uses cycles in which the walker is idle and no request waits, and after 8
+cycles without one it claims a cycle, so a busy drain loses at most one cycle
+in nine. The freed cells reach the credit engine as one event that also fences
 the connection, because the marker's own event may still be queued. The
 acknowledge follows. Flushes run one at a time, and place must have no read of
 the connection queued or in flight.
@@ -347,7 +397,8 @@ bytes as beats aligned to lane 0, the last beat partial:
 
 A status asked for in the cycle of a control read or the one after counts that
 read with its full ``len``. Reads are destructive. The cell under the read
-pointer is freed when the pointer leaves it.
+pointer is freed when the pointer leaves it, and a read that empties its list
+inside a cell rewinds the list (see the receive buffer above).
 
 Control reads overtake data reads. The drain keeps control and data requests in
 two queues of four, and a control request leaves its queue first, so it passes
@@ -419,9 +470,9 @@ Measured on the current RTL, the rows are not all met:
 
 The receive buffer meets its row. In both seeds of ``rx_buf_latency`` (full
 size, ``make test``) it takes at most 4 cycles under the data load and at most
-3 with the drain on the cell's bank, where 27 or 28 records of each seed met a
-drain read on their bank. Seeds 3 to 8, run once outside the suite, gave the
-same figures.
+3 with the drain on the cell's bank, where 47 and 48 records met a drain read
+on their bank. Seeds 3 to 8, run once outside the suite, gave the same figures
+with 46 to 48 records meeting a drain read.
 
 At the top level an idle capsule takes 30 to 36 cycles. The step left is
 place's switch to control reads without a status, which the buffer takes (see
@@ -792,9 +843,10 @@ and cleared when the connection is disabled, so it is clear at the next
 enable. From the mark on, a job of the connection in the planner ends at its
 next piece and a new one ends at once, both with an idle event, so the
 scheduler stops offering the connection. Planned jobs of the connection no
-longer start on the emitter. A job the emitter took before the mark finishes
-its segment, and segments cut before the mark may still start on tx while the
-output FIFO drains (at most its 32 beats and the chunks in flight). Ready
+longer start on the emitter. A job the emitter took up to the mark cycle
+finishes its segment, which may start on tx behind the output FIFO and the
+chunks in flight (31 beats at most) and the three pieces at most that the
+emitter had read ahead of it. Ready
 events of the connection are queued as usual until the drop.
 
 ``FS_TXDROP`` clears the connection in three steps:

@@ -141,9 +141,11 @@ list of the test suite.
      - A partly read head cell, a partly filled tail cell and an early successor
        pin three cells against one cell of slack.
      - high
-     - Record credit freed a cell at a time; successors taken only when a cell
-       fills.
-     - planned: rx_buf unit test of cell use; credit proof
+     - Record credit freed a cell at a time, and the tail cell's bytes when the
+       drain has read its list to the end, which rewinds the list to byte 0 of
+       that cell; successors taken only when a cell fills.
+     - rx_buf unit tests (tail credit phase, free cell count at each audit);
+       credit proof
    * - DR-18
      - Three chained steps of a 64:1 PLEN select, an add and a compare miss the
        3 ns cycle.
@@ -375,8 +377,11 @@ tightened where a rule could not be checked at the ports.
        leaves after C's fence, disable and re-enable, so the TCP engine holds
        more than G + K.
      - high
-     - None in this release. Listed as a known issue.
-     - none
+     - The close drops C's queued grants but the one offered on rxcr, which
+       stays reserved. C's next mode commit retires it if it has left, and
+       otherwise counts it toward the new G.
+     - rx_buf unit tests (grant across a new enable); top test grant_reenable;
+       credit proof (kept grant properties)
    * - R4-05
      - Beat 0 of C's R2T request is taken before the mark and beat 1 long
        after the fence. Intake writes a valid context owned by C after the
@@ -420,8 +425,9 @@ tightened where a rule could not be checked at the ports.
      - A segment cut before the mark starts on tx after the FENCE response,
        against the rule that no new segment is sent.
      - medium
-     - No segment starts after 64 cycles in which tx was ready, counted from
-       the mark, and a started segment is finished.
+     - A segment of the connection starts only within the first 227 beats
+       on tx from the mark, behind the output FIFO, the chunks in flight and
+       the pieces the emitter already holds. A started segment is finished.
      - tx_build unit test fence, top test fence_tx
    * - R4-11
      - A FENCE write lands while an enable commit is still applied, so a unit
@@ -452,4 +458,91 @@ tightened where a rule could not be checked at the ports.
        nothing.
      - low
      - The costs are stated in the unit sections.
+     - none
+
+List rewind and the kept grant
+------------------------------
+
+The list rewind and the rxcr grant kept at a close were read by a reviewer who
+had no part in them, against the interface and the receive buffer section of
+this document, without the RTL. Each case was then checked against the RTL.
+The rates below are from seed 1 of the named tests, against the buffer
+without the rewind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 7 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R5-01
+     - A 4,096-byte grant of C is kept on rxcr through C's close, fence and
+       disable. C is enabled again with G = 128 while it waits, so the enable
+       grants nothing and C holds 4,096 against G + K = 128, and the pool
+       lacks what GUAR_FREE counts as free.
+     - high
+     - None in this release. It needs the mode commit to wait, or to be
+       refused, while the grant waits. The interface states the case, and it
+       is listed as a known issue.
+     - rx_buf_kept_grant unit test, which fails
+   * - R5-02
+     - A report waits while C's list moves on, its cell is freed and taken
+       again as the same list's tail with the same fill. The rewind then
+       overwrites unread bytes and frees them twice.
+     - high
+     - The report carries the stream position where the read ends, and the
+       list is rewound only when its position equals it.
+     - rx_buf_write unit test (the cell is taken again while the report
+       waits); rx_buf unit tests (tail credit phase)
+   * - R5-03
+     - A report enters the write pipeline right behind C's close and frees
+       the tail bytes the close already released.
+     - high
+     - None needed. The close and the marker set a stop bit in the tail word
+       as they leave the fill stage, and the report, decided in the fill
+       stage, sees it through the forwarding of that word.
+     - none
+   * - R5-04
+     - While another connection sends a chunk every cycle, a report waits
+       without bound, and so does a fence flush behind it.
+     - medium
+     - None needed. The oldest report goes ahead of chunks after 15 cycles,
+       and every report once four wait.
+     - none
+   * - R5-05
+     - Reports take write-side cycles from chunks, estimated at up to 4% of
+       the rx rate at full load.
+     - medium
+     - None. rx_rate_full moved from 0.5779 to 0.5757 beats a cycle, and
+       rx_resp_rate_full from 0.777 to 0.983 responses a cycle, because
+       credit is no longer held in drained tail cells.
+     - top tests rx_rate_full, rx_resp_rate_full (figures)
+   * - R5-06
+     - The TCP engine can't tell when the next mode commit samples the kept
+       grant, so a grant that leaves around the enable may be counted in two
+       lives.
+     - medium
+     - None in this release. The interface gives the sampling point and the
+       window it leaves open.
+     - none
+   * - R5-07
+     - A read drains its list while eight reports are open.
+     - low
+     - None needed. A request is loaded only while the answer queue has room
+       for its report and the one before.
+     - rx_buf unit tests (assertions)
+   * - R5-08
+     - A grant joins the entry offered on rxcr and changes it while valid.
+     - low
+     - None needed. A grant joins an entry only when the queue holds two, so
+       never the head.
+     - rx_buf unit tests (rxcr stability assertion)
+   * - R5-09
+     - The idle bound of at least G fails while part of the enable grant is
+       owed.
+     - low
+     - The interface states the bound once the enable grant is given in full.
      - none

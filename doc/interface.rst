@@ -87,8 +87,8 @@ o_wr_tready         out    1
 i_wr_tdata          in     512
 i_wr_tkeep          in     64
 i_wr_tlast          in     1            last beat of a request
-o_axi_*, i_axi_*    both               AXI4 manager, 64-bit address, 512-bit data, 6-bit ID
-i_axil_*, o_axil_*  both               AXI4-Lite subordinate, 16-bit address, 32-bit data
+o_axi_*, i_axi_*    both   various      AXI4 manager, 64-bit address, 512-bit data, 6-bit ID
+i_axil_*, o_axil_*  both   various      AXI4-Lite subordinate, 16-bit address, 32-bit data
 o_irq               out    1            level interrupt
 ==================  =====  ===========  =========================================================
 
@@ -122,7 +122,16 @@ bytes, never with the enable. Once the close flag has reached the receive
 buffer (CLOSED is set), the engine grants nothing more to that connection
 until it is enabled again, and bytes that leave the buffer or are discarded
 after it are retired without a grant. A grant decided before that may still
-leave rxcr after the close was taken on rx.
+leave rxcr after the close was taken on rx, but once the close has reached the
+buffer only the grant offered on rxcr at that moment can leave. The
+connection's other queued grants are dropped. The offered grant stays
+reserved until the connection's next mode commit reaches the buffer, at about
+the time of the response to that write to MODE_CMD. If the grant has left rxcr
+by then, its bytes are retired. If it still waits, it counts toward the new
+life, and an enable then grants G less its bytes, or nothing when they exceed
+G. Note that the TCP engine can't tell a grant that leaves between the write
+and its response from one of the new life, and that a waiting grant larger
+than the new G + K leaves the connection above G + K.
 Bytes that arrive without credit are a protocol error of the TCP engine and are
 not checked.
 
@@ -136,9 +145,11 @@ holds G when the sum of G + K over the enabled connections, the new one
 included, is at most ``RXBUF_BYTES - 128 * CONNS``. Firmware that needs G at
 once keeps to that sum.
 
-Once a connection is idle and its records are drained, its unused credit is
-at least G less the bytes of its partly filled tail cells (under 64 bytes in
-each of its two record lists), and at most G + K.
+Once a connection is idle, both of its record lists are drained and the
+grant of its enable has been given in full, its unused credit is at least G
+and at most G + K. Bytes read from a record list
+are freed when the read leaves their 64-byte cell of the buffer, or when the
+list has been read to its end and no byte has followed.
 
 Receive behaviour
 -----------------
@@ -224,7 +235,9 @@ check.
 
 Send window. Each credit on txcr adds its byte count to its connection's
 window, and each byte sent takes one from it. The engine never sends a byte
-beyond the window or a segment longer than the connection's MSS. A
+beyond the window or a segment longer than the connection's MSS. A segment is
+cut at the MSS in force when the scheduler chose its job, so jobs chosen
+before an MSS commit's response may still leave at the old MSS. A
 connection's window is zero when it is enabled, and credit for a connection
 that is not enabled is taken and dropped. A connection without window does not
 hold up the others. Connections with bytes to send and window share tx by
@@ -245,7 +258,8 @@ release no payload.
 A request with NOTIFY produces a CAP_WR_DONE after the last byte of its last
 PDU has been accepted on tx. The CAP_WR_DONE notices of one connection keep
 request order. A CAP_RETRY or CAP_FLUSHED is returned at once, so it can come
-before the CAP_WR_DONE of an earlier request of its connection.
+before the CAP_WR_DONE of an earlier request of its connection, and it may
+leave cap before its request's last beat is taken on wr.
 
 Capsule stream
 --------------
@@ -254,9 +268,9 @@ Every record on cap has a descriptor in ``tuser`` (``cap_rec_t``: valid,
 connection, type, status, first, last). Short records (at most 32 bytes) are
 one-beat packets with ``tlast`` set, and two of them may share a beat: record 0
 in bytes 0..31, record 1 in bytes 32..63. ``tkeep`` marks the bytes of each.
-A long record (CAP_SQE) is sent as one or more fragments, each a packet of
-whole beats except its last, with record 0 valid on every beat. ``first`` is
-set on the record's first fragment, ``last`` and the final status on its last
+A long record (CAP_SQE) is sent as one or more fragments, each fragment a
+packet whose last beat may be partial, with record 0 valid on every beat.
+``first`` is set on the record's first fragment, ``last`` and the final status on its last
 fragment, and both stay the same on every beat of a fragment. A fragment is
 at most 5 beats long, so another record waits at most 4 cycles for the cap
 port behind a fragment it did not join. Fragments of different connections
@@ -323,9 +337,12 @@ in host memory use the same format and are read 64 bytes at a time.
 The extent list holds ``list_cnt`` extents at ``list_addr``, which must be
 64-byte aligned, and is used after the inline extents. The context index is
 the tag's low bits, as many as ``CONTEXTS`` needs, and the generation is
-tag[15:12]. At reduced sizes the bits in between must be zero. A request that
-is returned as CAP_RETRY or CAP_FLUSHED has no effect, so a returned request
-with CTX sets up no context. The pool holds 512 requests. A request holds
+tag[15:12]. At reduced sizes the bits in between must be zero. A request
+returned at intake, as CAP_RETRY or as CAP_FLUSHED of a connection that is
+disabled or fenced when its last beat is taken, has no effect and sets up no
+context. A request that a fence flushes after it was accepted may have set up
+its context, and data placed through that context before the fence stays
+placed. The pool holds 512 requests. A request holds
 its entry from its acceptance until the header of its last PDU has been built,
 which is before that PDU's last byte leaves tx.
 
@@ -354,11 +371,18 @@ Writes place data. Every burst is INCR, at most 4 KiB, never crosses a 4 KiB
 boundary, and ends at a 64-byte host address boundary, with three exceptions: a
 burst may end inside a 64-byte block at the end of a PDU's data, at the end of
 an extent, and at the connection's last granted byte when all of its granted
-credit has arrived. The next burst of that data then starts inside the same
-block. Strobes mark the bytes written. Writes of one
+credit has arrived. Place judges that from the receive buffer's state when it
+plans the burst, at least 9 cycles before the burst's AW, so credit granted
+after that may still be arriving. The next burst of that data then starts
+inside the same block. Strobes mark the bytes written. Writes of one
 connection carry one AXI ID while it has writes outstanding, and different
 connections never share an ID. At most 32 writes are outstanding, and at most
-``WR_CAP`` of one connection. Reads fetch extent lists and, on transmit,
+``WR_CAP`` of one connection. A new ``WR_CAP``, ``BURST_MIN`` or ``HOLD_CAP``
+applies from the register write's response, at each connection's next write,
+burst plan or record read respectively. Nothing issued is recalled, so a
+connection at or above a lowered ``WR_CAP`` may issue one more write, and one
+stopped at an old cap may wait for its next write response or for one of its
+held completions to leave. Reads fetch extent lists and, on transmit,
 payload. At most 64 reads are outstanding. Each read has its own ID, so read
 data may return in any order across IDs.
 
@@ -374,7 +398,8 @@ Where two requests meet on one resource the outcome is as follows.
   capsules and R2Ts in arrival order, completions of one command after all of
   its data writes have their responses. A CAP_CQE is held only while its own
   command still has received data not yet placed or its last write
-  unacknowledged. It may overtake earlier data of other commands. The order
+  unacknowledged. It may overtake earlier data of other commands, and it
+  does not hold back later capsules and R2Ts of its connection. The order
   of records of different connections is free.
 - A context setup and a data PDU naming it: the setup wins if the request was
   accepted on wr before the PDU's first byte arrived on rx. Otherwise the order
@@ -456,8 +481,8 @@ Once the fence is open, the connection stops:
   connection are discarded there until it is enabled again. A CAP_SQE whose
   first fragments have left may end without its last fragment, and the queue
   logic drops it when firmware reports the connection fenced.
-- No segment of the connection starts on tx after 64 cycles in which tx was
-  ready, counted from the mark. A segment that has started is finished.
+- From the mark on, a segment of the connection starts on tx only within the
+  first 227 beats that tx takes. A segment that has started is finished.
 
 The fence then completes in the background. When it completes, no AXI transfer
 of the connection is outstanding, no context owned by it is valid, its records
@@ -485,7 +510,8 @@ that never arrived. Every byte discarded after the fence is retired as it is
 parsed. CLOSED is set once the close flag has passed the
 receive pipeline to the buffer, which takes a few tens of cycles after the
 beat that carries it is taken. Once the fence has completed and CLOSED is
-set, the connection holds no credit. Firmware then pops its fault entry and
+set, the connection holds no credit but a grant still waiting on rxcr (see
+"Receive stream"). Firmware then pops its fault entry and
 disables the connection, which returns its G to GUAR_FREE. An enable after
 that starts with fresh receive and transmit state and cleared digest-error
 counters. Its grant of G follows the enable rules of "Receive stream", and no
