@@ -156,11 +156,11 @@ module ero_rx_buf_drain
   logic flush_done_r;
 
   // DRAINED ENDS AND REWINDS
-  // Every read that ends inside a cell and takes every readable byte of its list is reported to
-  // the write side, which answers whether the cell was the list's tail with no later byte. If it was, the write side has rewound the tail
-  // to byte 0 of the cell and freed its bytes, and the head follows here before any request of
-  // the list can see a new byte. The answer queue never fills, because no more ends are sent
-  // than it holds.
+  // Every read that ends inside a cell and takes every readable byte of its list is reported to the
+  // write side, which answers whether the cell was the list's tail with no later byte. If it was,
+  // the write side has rewound the tail to byte 0 of the cell and freed its bytes, and the head
+  // follows here before any request of the list can see a new byte. The answer queue never fills,
+  // because no more ends are sent than it holds.
   localparam int ENDS_LIMIT = 8;
   localparam int ENDS_W = $clog2(ENDS_LIMIT + 1);
 

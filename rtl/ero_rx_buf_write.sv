@@ -194,10 +194,11 @@ module ero_rx_buf_write
   endfunction
 
   // DRAINED ENDS
-  // The drain reports every read that ends inside a cell and takes every readable byte of its
-  // list. If that cell is still the list's tail and holds no later byte, the list is empty, and
-  // the tail is rewound to byte 0 of the same cell. Its bytes are freed at once, so a connection never waits for credit held by bytes it
-  // has already drained, and the cell stays the one set aside for the tail.
+  // The drain reports every read that ends inside a cell and takes every readable byte of its list.
+  // If that cell is still the list's tail and holds no later byte, the list is empty, and the tail
+  // is rewound to byte 0 of the same cell. Its bytes are freed at once, so a connection never waits
+  // for credit held by bytes it has already drained, and the cell stays the one set aside for the
+  // tail.
   logic drained_valid;
   logic drained_take;
   logic drained_urgent;
