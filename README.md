@@ -71,7 +71,10 @@ bash .ci/run            # what CI runs: installs packages, then the command belo
 make lint test elab mutants pcap PCAP_PYTHON=build/venv/bin/python
 ```
 
-Other targets: `make formal` (proofs of the transmit scheduler), `make model`
+Other targets: `make formal` (proofs of the transmit scheduler and of the
+receive buffer's credit engine),
+`make mutants-proofs` (eqy proofs of the mutants that survive as equivalent,
+about three minutes on two cores), `make model`
 (Murphi models, needs the Debian package rumur), `make synth` and
 `make synth-unit UNIT=name` (synthesis at full size on ASAP7), `make format`.
 `make pcap` needs tshark and a Python with scapy (`.ci/run` installs both).
@@ -88,64 +91,66 @@ file's first lines give its format), and on a line there that excuses no run.
 | ingress, 4 KiB and 128 KiB data PDUs in 1,448-byte segments, both digests | 1.0000 beats a cycle, no stall | `make test` (rx_ingress unit test) |
 | ingress, back-to-back 28-byte CapsuleResp with header digest | 1.77 PDUs a cycle | `make test` (rx_ingress unit test) |
 | place alone, back-to-back short capsules | 1.28 to 1.33 capsules a cycle | `make test` (place unit test) |
-| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.578 beats a cycle, target one (missed); credit, not the buffer, now leaves rx idle | `make test` (top test rx_rate_full) |
-| receive, back-to-back CapsuleResp with header digest | 0.777 PDUs a cycle on rx and cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
-| receive, one connection's write responses and reads withheld | others' rate +0.5% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
-| capsule latency, idle engine | 30 to 36 cycles, limit 24 (missed) | `make test` (top tests cqe, ddgst, split, hold, latency: "capsule latency max") |
-| capsule latency, 256 connections of data load | up to 1,316 cycles (CAP_SQE with 4 KiB in-capsule data), 78 for CAP_CQE and CAP_R2T, limit 24 (missed) | `make test` (top test latency_full) |
+| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.576 beats a cycle, target one (missed); credit, not the buffer, leaves rx idle | `make test` (top test rx_rate_full) |
+| receive, back-to-back CapsuleResp with header digest | 0.983 PDUs a cycle on rx and 0.976 on cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
+| receive, one connection's write responses and reads withheld | others' rate 0.0% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
+| capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
+| capsule latency, 256 connections of data load | up to 3,464 cycles, limit 24 (missed) | `make test` (top test latency_full) |
 | capsule latency budget per unit | receive buffer at most 4 cycles (row 4); parse 3 (row 2); place 11 from the ready bit to cap (rows 9 and 2) | `make test` (rx_buf_latency, assertion in parse, place unit test) |
-| transmit, 4 KiB C2HData with both digests, MSS 1,448 | 0.88 to 0.91 beats a cycle, target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full) |
-| transmit, back-to-back CapsuleResp with header digest | 0.79 to 0.80 PDUs a cycle at the top, 0.67 in the builder's unit test (target 0.5) | `make test` (top test tx_rate, unit test tx_build_rate_resp) |
+| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows that then open at once, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.88 to 0.91 beats a cycle, target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full) |
+| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections fed while each owes under 2,500 bytes and windows kept open | 0.74 to 0.76 PDUs a cycle at the top, 0.67 in the unit test (target 0.5) | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp) |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
-| whole design at full size, slow corner, 3.0 ns | setup met: layout estimate +525 ps (period 2,475 ps), netlist +22 ps; 1,186,616 cells, 723,094 um2 | `make synth` |
-| worst netlist slack per unit inside the whole design | tx_build +22, parse +344, tx_sched +462, intake +474, ingress +491, rx_buf +525, place +535, ctl +624, crc +1,120, merges +1,702 or more (ps) | `make synth` |
+| whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +542 ps (period 2,458 ps), netlist +270 ps; 1,220,709 cells, 729,063 um2 | `make synth` |
+| paths from the reset input `i_rst_n` alone, in the same run | netlist +512 ps (to parse's per-connection fresh flags); the estimate's listed paths from `i_rst_n` +313 ps or more at its period of 2,458 ps | `make synth` (`reset_worst_slack_ps`) |
+| worst netlist slack per unit inside the whole design | ingress +270, tx_build +278, parse +366, rx_buf +389, place +477, tx_sched +507, ctl +541, intake +591, top +608, crc +908, merges +1,665 or more (ps) | `make synth` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
-| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation, reservation within G + K, pool and shares within the buffer, fence and close rules (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers reach a fenced connection with unused credit at step 30; flush with close and a freed-then-regranted connection are first reached at step 36, beyond the bound, and lending beyond G is not reached | `make formal` |
+| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, and after a close no grant but the one kept on rxcr (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a fenced connection with unused credit (step 30); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
 
 The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
 
 | start | end | slack (ps) |
 | --- | --- | --- |
-| `u_tx_build/u_plan.p_state_r[166]` | `u_tx_build/u_plan.p_fenced_r` | 22.4 |
-| `u_tx_build/u_plan.p_state_r[166]` | build state RAM write data, bit 60, each of the 8 macro rows | 183.2 |
-| `u_tx_build/u_plan.p_state_r[166]` | `u_tx_build/u_jobs.match_r[56]` | 196.6 |
+| `u_rx_ingress/head_r[7442]` | `u_rx_ingress/u_slice.parse_r[50]`, and eight more of the slicer's parse and cut registers | 270.1 to 289.7 |
+| `u_tx_build/u_emit.u_piece_fifo.read_pointer_r[1]` | `u_tx_build/u_jobs.blocked_r[995]` | 278.3 |
 
-The layout estimate's worst paths end at `o_axi_rready` (0 ps at the estimate's
-period of 2,475 ps), the planner's fenced flag (+50 ps) and parse's packer job
-register (+75 ps).
+The layout estimate's worst paths start at the read-hold select of a RAM
+wrapper and end at `o_axi_rready` (0 ps at the estimate's period of 2,458 ps)
+and at parse's packer job register (+68 ps), then the planner's fenced flag
+(+80 ps).
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/known_issues.txt`. Missed
-targets, limits and weaknesses:
+Failing tests are listed in `dv/known_issues.txt`, each with the failure it
+is expected to show and the reason. Missed targets, limits and weaknesses:
 
-- Capsule latency misses its 24-cycle limit: 30 to 36 cycles on an idle
-  engine, and up to 1,316 cycles for long command capsules under the
+- Capsule latency misses its 24-cycle limit: 30 to 41 cycles on an idle
+  engine, 71 for back-to-back short capsules, and up to 3,464 cycles under the
   256-connection data load. Ingress and parse take more than their rows of the
   budget, and place does not yet read control lists without a status, which
-  the receive buffer offers.
-- Receive rate over 256 connections reaches 0.578 beats a cycle, not one. The
+  the receive buffer offers. Every top test whose cap stays ready checks the
+  limit and reports a miss as one error after its other checks, so seven
+  functional tests and the two latency tests are listed for that error alone.
+- Receive rate over 256 connections reaches 0.576 beats a cycle, not one. The
   buffer's input no longer stalls rx much (readable events now merge), and the
   rest is credit: at full size 256 connections share 128 KiB of G and K, so
   most can't hold credit for a whole 1,448-byte segment and the TCP engine
-  model often has nothing to send. Back-to-back CapsuleResp pass at 0.777 a
-  cycle, below one.
+  model often has nothing to send. Back-to-back CapsuleResp pass at 0.983 a
+  cycle, below one. A list read to its end is rewound through a cycle of the
+  buffer's write side, which rx_rate_full measured as 0.4% of the rate.
 - Transmit of 4 KiB data PDUs reaches 0.88 to 0.91 beats a cycle at the top
   and 0.936 in the builder's unit test, not one: the emitter takes one chunk a
   cycle, and every header area, data digest and landing cell a segment
   touches takes a chunk.
-- With G 256 and K 1,536 over 256 connections, 21 write bursts ended inside a
-  64-byte block while the connection's granted credit was still arriving. The
-  receive buffer's all-arrived flag is read about 10 cycles before the burst,
-  and the specification does not yet say at which cycle that condition is
-  judged.
 - Fences complete one at a time, so a connection whose host never answers
   its writes or reads holds back the completion (not the stop) of every later
   fence (review case R4-01).
-- A grant that waits on rxcr while the TCP engine holds ready low is not
-  withdrawn by a fence, so after a fast fence, disable and enable it can leave
-  with the new grant (R4-04).
+- A grant kept on rxcr through a close counts toward the connection's next
+  life. When firmware lowers G while the connection is disabled and the grant
+  still waits, the new life holds more than its G + K, and GUAR_FREE counts
+  bytes as free that the grant still holds (review cases R5-01 and R5-06, unit
+  test rx_buf_kept_grant, listed). The mode commit would have to wait for, or
+  refuse, a waiting grant.
 - Parse's hold table keeps entries across a fence and a new enable, so a CQE
   of the new association can wait on other commands' data (R4-12). A CAP_SQE
   cut by a fence after its first fragment ends without a last fragment
@@ -154,11 +159,32 @@ targets, limits and weaknesses:
   first free (a later connection's enable can wait on idle borrowers), a
   C2HData with SUCCESS that carries less than its context's length, and
   whether the zero CID bits at reduced sizes apply to received PDUs.
-- Weak checks found by planted faults on copies: the builder's wait for its
-  output to drain before acknowledging a transmit drop, and place's quiesce
-  waits on its record-end queue and W output register, are not caught by any
-  test. No test drives back-to-back one-beat requests at the pool limit
-  (review case R3-09).
+- Weak checks found by planted faults on copies: place's quiesce waits on its
+  record-end queue and W output register are caught by no test. With them
+  removed, fence_drain_write still passes, because the flush waits for the
+  connection's pending buffer reads and the sweep for its write responses; it
+  was not proved that the waits are redundant. No test drives back-to-back
+  one-beat requests at the pool limit (review case R3-09).
+- The rewind of a list is checked against a cell taken again as the same
+  list's tail only in the write side's own testbench (rx_buf_write), not
+  inside the whole buffer. A stale rewind report meeting the connection's next
+  life is excluded by the report's 15-cycle age bound, not proved. While the
+  write side is stalled, the drain stops loading after about seven open
+  reports.
+- The top-level reference model does not complete a target transfer on a
+  LAST_PDU that arrives before the R2T's length is placed, which the design
+  does, and no top test sends one. An H2CData with DATAL 0 is not checked
+  against its context's range.
+- cap_enable catches the dropped capsule beat only at full size and only when
+  an enable meets the cycle after a control read (one to six records a seed).
+  No test makes a CAP_SQE fragment of the five-beat limit (four at most).
+- The fence firmware of the register tests still reads the fault count around
+  a pop without the guard the fence tests use, so a fence completing during
+  that pop would be reported as an error.
+- AXI RREADY and BREADY are low while `i_rst_n` is low, so responses still due
+  from a memory that is not reset with the engine arrive after the reset.
+- The read-hold select of the RAM wrappers' macro build is not reset; no
+  reader takes a word before its first read.
 - A weighted-share check with four connections in the transmit builder's unit
   testbench showed equal shares and was removed without finding the cause; the
   32-connection fairness tests at the top level pass.
@@ -166,23 +192,26 @@ targets, limits and weaknesses:
   tests, because the environment has no interface for it.
 - tshark's NVMe/TCP dissector ignores PDO, so the capture check runs with
   transmit alignment code 0.
-- Files over about 600 lines of logic: `ero_rx_buf_drain` (about 1,060, with
-  the fence flush walker), `ero_rx_buf_credit` (about 700), `ero_place` (875,
-  about half of it port connections), `ero_tx_intake` (624) and
-  `ero_tx_build_plan` (612).
+- Files over about 600 lines of logic: `ero_rx_buf_drain` (about 1,160, with
+  the fence flush walker and the rewind), `ero_rx_buf_credit` (about 660),
+  `ero_place` (875, about half of it port connections), `ero_tx_intake` (624)
+  and `ero_tx_build_plan` (612).
 - Mutants (`dv/mutants.tsv`, deliberate test bugs run on copies): all 30 rows
-  are drawn. `make mutants` runs the 29 rows of every unit but the register
-  block: 26 are killed, M003 and M008 survive with written waivers (M008's
-  invariant was proved with SymbiYosys, not with eqy or mcy), and M013 was
-  proved equivalent with eqy, whose setup is not kept in the repository. The
-  register block's one row, M030 (the reset value of the configuration
-  register that the units read only with its valid), survives top_regs_fields
-  and is left out of `make mutants` until a test or an equivalence proof
-  covers it. Parse's M028 and M029 were killed by invariants asserted for
-  them (a carried record end has bytes, the hold table's sweep covers every
-  entry).
-- Timing is met with a thin margin in the transmit builder: its planner's
-  path from the build state to its fenced flag has 22 ps of netlist slack
-  (`make synth`), and synthesis warns that a source index of the error log's
-  merge could pass the end of its vector (it can't with four sources).
+  are drawn and `make mutants` runs every unit's rows. 26 are killed, M003 and
+  M008 survive with written waivers, and M013 and M030 are proved equivalent
+  with eqy by `make mutants-proofs` (setups in `formal/eqy/`). M008's
+  invariant (no waiting drain request during the init sweep) was proved with
+  SymbiYosys. eqy compares the designs between matched registers, so it could
+  use that invariant only with most of the buffer's registers unmatched, which
+  was not tried. M030 (the reset value of the configuration bus register) is
+  proved on the register block with the bus compared only while its valid is
+  high. That every unit reads the bus only with its valid was checked by
+  reading the units, not proved. Parse's M028 and M029 were killed by
+  invariants asserted for them (a carried record end has bytes, the hold
+  table's sweep covers every entry).
+- Synthesis warns that a source index of the error log's merge could pass the
+  end of its vector (it can't with four sources).
 - Coverage, layout (`make pnr`) and equivalence checks are not set up yet.
+  `i_rst_n` drives the reset logic of every unit without a register on the
+  way, so its tree across the whole die is timed only by the estimate of
+  synthesis until the layout runs.
