@@ -974,7 +974,8 @@ The macros give no such hold. Their read data is valid only in the cycle after
 an enabled read, and the platform's models drive X in every other cycle. The
 wrapper of the macro build therefore captures the word in that cycle and
 drives its output from the capture register afterwards, with the output mux
-selected by a register. The project's macro models are as pessimistic (X, or an
+selected by a register (``ero_ram_hold``). That select is reset, so a word read
+while the engine is in reset is not held, and no reader takes one. The project's macro models are as pessimistic (X, or an
 inverted word under Verilator, in a cycle that does not follow a read), and
 ``make test`` runs the top on them (``top_random_macros``,
 ``top_tx_pdus_macros``).

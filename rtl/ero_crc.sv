@@ -244,6 +244,7 @@ module ero_crc
       .WIDTH(CRC_W)
   ) u_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (valid_s2),
       .i_raddr(carry_s2.conn[TABLE_ADDR_W-1:0]),
       .o_rdata(table_rdata),

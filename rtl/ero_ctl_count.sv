@@ -105,6 +105,7 @@ module ero_ctl_count #(
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_read),
       .i_raddr(ram_read_conn),
       .o_rdata(ram_rdata),

@@ -165,6 +165,7 @@ module ero_ctl_exq
       .WIDTH(BEAT_W)
   ) u_store (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_read && head_valid),
       .i_raddr({head_slot, i_read_word[5:4]}),
       .o_rdata(read_beat),

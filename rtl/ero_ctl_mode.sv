@@ -90,6 +90,7 @@ module ero_ctl_mode
       .WIDTH(MODE_W)
   ) u_mode_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (mode_ram_en),
       .i_we   (mode_ram_we),
       .i_addr (mode_ram_addr),

@@ -104,6 +104,7 @@ module ero_fifo_ram #(
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_read_enable),
       .i_raddr(read_addr_r),
       .o_rdata(ram_rdata),

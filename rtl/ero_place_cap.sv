@@ -349,6 +349,7 @@ module ero_place_cap
       .WIDTH(COUNT_W)
   ) u_drained_look (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (o_in_ready),
       .i_raddr(i_in.conn[CONN_W-1:0]),
       .o_rdata(c0_drained),

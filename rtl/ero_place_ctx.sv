@@ -268,6 +268,7 @@ module ero_place_ctx
         .WIDTH($bits(ctx_id_t))
     ) u_plan_id (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (i_plan_rd_valid && plan_rd_at.bank == bank),
         .i_raddr(plan_rd_at.row),
         .o_rdata(plan_id_bank[bank]),
@@ -281,6 +282,7 @@ module ero_place_ctx
         .WIDTH($bits(ctx_id_t))
     ) u_look_id (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (look_re),
         .i_raddr(look_raddr),
         .o_rdata(look_id_bank[bank]),
@@ -294,6 +296,7 @@ module ero_place_ctx
         .WIDTH($bits(ctx_id_t))
     ) u_eval_id (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (i_eval_valid && eval_at.bank == bank),
         .i_raddr(eval_at.row),
         .o_rdata(eval_id_bank[bank]),
@@ -307,6 +310,7 @@ module ero_place_ctx
         .WIDTH(1)
     ) u_look_fail (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (look_re),
         .i_raddr(look_raddr),
         .o_rdata(look_fail_bank[bank]),
@@ -320,6 +324,7 @@ module ero_place_ctx
         .WIDTH(1)
     ) u_look_done (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (look_re),
         .i_raddr(look_raddr),
         .o_rdata(look_done_bank[bank]),
@@ -333,6 +338,7 @@ module ero_place_ctx
         .WIDTH($bits(ctx_seq_t))
     ) u_look_seq (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (look_re),
         .i_raddr(look_raddr),
         .o_rdata(look_seq_bank[bank]),
@@ -346,6 +352,7 @@ module ero_place_ctx
         .WIDTH(1)
     ) u_fail (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (i_eval_valid && eval_at.bank == bank),
         .i_raddr(eval_at.row),
         .o_rdata(eval_fail_bank[bank]),
@@ -359,6 +366,7 @@ module ero_place_ctx
         .WIDTH(1)
     ) u_done (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (i_eval_valid && eval_at.bank == bank),
         .i_raddr(eval_at.row),
         .o_rdata(eval_done_bank[bank]),
@@ -372,6 +380,7 @@ module ero_place_ctx
         .WIDTH($bits(ctx_seq_t))
     ) u_seq (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (i_eval_valid && eval_at.bank == bank),
         .i_raddr(eval_at.row),
         .o_rdata(eval_seq_bank[bank]),
@@ -438,6 +447,7 @@ module ero_place_ctx
       .WIDTH($bits(cursor_t))
   ) u_cursor (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (cursor_en),
       .i_we   (cursor_we),
       .i_addr (cursor_addr),
@@ -450,6 +460,7 @@ module ero_place_ctx
       .WIDTH(4 * $bits(extent_t))
   ) u_extents (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (extent_en),
       .i_we   (extent_we),
       .i_addr (extent_addr),

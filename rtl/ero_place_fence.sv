@@ -212,6 +212,7 @@ module ero_place_fence
         .WIDTH($bits(owner_t))
     ) u_owner (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (read_en),
         .i_raddr(read_row_r[BANK_ADDR_W-1:0]),
         .o_rdata(c_owner[bank]),

@@ -320,6 +320,7 @@ module ero_place_hold
       .WIDTH(COUNT_W)
   ) u_drained (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (e0_valid),
       .i_raddr(hold_conn_r[e0_slot]),
       .o_rdata(drained_rdata),

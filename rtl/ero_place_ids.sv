@@ -189,6 +189,7 @@ module ero_place_ids
       .WIDTH(TAG_W)
   ) u_write_tag (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (b_fire),
       .i_raddr({b_id, b_seq}),
       .o_rdata(b0_tag),

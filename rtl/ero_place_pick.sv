@@ -309,6 +309,7 @@ module ero_place_pick
       .WIDTH($bits(dstate_t))
   ) u_dstate (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (take_data),
       .i_raddr(pick_conn),
       .o_rdata(dstate_rdata),
@@ -322,6 +323,7 @@ module ero_place_pick
       .WIDTH($bits(cstate_t))
   ) u_cstate (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (take_ctl),
       .i_raddr(pick_conn),
       .o_rdata(cstate_rdata),

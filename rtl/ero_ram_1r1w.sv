@@ -5,6 +5,7 @@ module ero_ram_1r1w #(
     localparam int ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_re,
     input  logic [ADDR_WIDTH-1:0] i_raddr,
     output logic [     WIDTH-1:0] o_rdata,
@@ -154,19 +155,15 @@ module ero_ram_1r1w #(
     end
 
     // READ HOLD
-    // The macros drive their read data only in the cycle after a read, so the word is captured
-    // then and held here until the next read.
-    logic             read_valid_r;  // not reset, the word is undefined before the first read
-    logic [WIDTH-1:0] held_rdata_r;
-
-    always_ff @(posedge i_clk) begin
-      read_valid_r <= i_re;
-      if (read_valid_r) begin
-        held_rdata_r <= rdata[WIDTH-1:0];
-      end
-    end
-
-    assign o_rdata = read_valid_r ? rdata[WIDTH-1:0] : held_rdata_r;
+    ero_ram_hold #(
+        .WIDTH(WIDTH)
+    ) u_hold (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_read (i_re),
+        .i_rdata(rdata[WIDTH-1:0]),
+        .o_rdata(o_rdata)
+    );
 
   end
 `else
@@ -174,6 +171,10 @@ module ero_ram_1r1w #(
 `endif
 
   if (!USE_MACROS) begin : g_flops
+
+    // Only the macro build's read hold is reset
+    logic unused_reset;
+    assign unused_reset = i_rst_n;
 
     logic [WIDTH-1:0] memory  [DEPTH];
     logic [WIDTH-1:0] rdata_r;

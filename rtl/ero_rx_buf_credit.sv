@@ -329,6 +329,7 @@ module ero_rx_buf_credit
       .WIDTH($bits(conn_state_t))
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (s0_event.valid),
       .i_raddr(s0_event.conn),
       .o_rdata(ram_rdata),

@@ -390,6 +390,7 @@ module ero_rx_buf_drain
       .WIDTH($bits(word_t))
   ) u_head_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (fifo_pop || next_valid_r || flush_head_read || rewind_read),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),

@@ -249,6 +249,7 @@ module ero_rx_buf_ready
       .WIDTH($bits(word_t))
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (s0_event.valid),
       .i_raddr(s0_event.conn),
       .o_rdata(ram_rdata),
@@ -262,6 +263,7 @@ module ero_rx_buf_ready
       .WIDTH($bits(word_t))
   ) u_status_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_stat_valid),
       .i_raddr(i_stat_conn[CONN_A_W-1:0]),
       .o_rdata(stat_rdata),

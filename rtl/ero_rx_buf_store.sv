@@ -459,6 +459,7 @@ module ero_rx_buf_store
         .WIDTH(BEAT_W)
     ) u_bank (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (enable),
         .i_we   (write),
         .i_addr (address),
@@ -630,6 +631,7 @@ module ero_rx_buf_store
       .WIDTH(CELL_W)
   ) u_next_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_next_read_valid),
       .i_raddr(i_next_read_cell),
       .o_rdata(o_next_read_value),

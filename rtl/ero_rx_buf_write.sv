@@ -291,6 +291,7 @@ module ero_rx_buf_write
       .WIDTH($bits(word_t))
   ) u_tail_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (s0_valid),
       .i_raddr(s0_chunk.conn[CONN_A_W-1:0]),
       .o_rdata(ram_rdata),

@@ -141,6 +141,7 @@ module ero_rx_ingress_state
       .WIDTH(STATE_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),

@@ -90,6 +90,7 @@ module ero_rx_parse
       .WIDTH($bits(rxp_cfg_t))
   ) u_cfg_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (take),
       .i_raddr(take_addr),
       .o_rdata(cfg_rdata),
@@ -153,6 +154,7 @@ module ero_rx_parse
       .WIDTH($bits(conn_state_t))
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (take),
       .i_raddr(take_addr),
       .o_rdata(state_rdata),

@@ -150,6 +150,7 @@ module ero_rx_parse_hold
         .WIDTH($bits(entry_t))
     ) u_table (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (i_look_valid),
         .i_raddr(i_look_tag[h][INDEX_W-1:0]),
         .o_rdata(read_entry[h]),

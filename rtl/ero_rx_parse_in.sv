@@ -110,6 +110,7 @@ module ero_rx_parse_in
       .WIDTH($bits(in_word_t))
   ) u_in_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (load),
       .i_raddr(read_slot_r),
       .o_rdata(ram_word),

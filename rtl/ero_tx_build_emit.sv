@@ -90,6 +90,7 @@ module ero_tx_build_emit
       .WIDTH($bits(tx_piece_t))
   ) u_pieces (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (piece_re),
       .i_raddr(piece_raddr),
       .o_rdata(piece_rdata),

@@ -171,6 +171,7 @@ module ero_tx_build_out
       .WIDTH(32)
   ) u_held (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_held_re),
       .i_raddr(i_held_conn[$clog2(CONNS)-1:0]),
       .o_rdata(o_held_value),

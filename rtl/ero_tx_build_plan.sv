@@ -273,6 +273,7 @@ module ero_tx_build_plan
       .WIDTH($bits(build_state_t))
   ) u_state (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (f_take),
       .i_raddr(f_in_conn[CONN_W-1:0]),
       .o_rdata(state_rdata),
@@ -295,6 +296,7 @@ module ero_tx_build_plan
       .WIDTH($bits(tx_mode_t))
   ) u_mode (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (f_take),
       .i_raddr(f_in_conn[CONN_W-1:0]),
       .o_rdata(mode_rdata),

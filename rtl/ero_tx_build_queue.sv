@@ -46,6 +46,7 @@ module ero_tx_build_queue
       .WIDTH(TXB_ENTRY_W)
   ) u_link (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (link_re),
       .i_raddr(link_raddr),
       .o_rdata(link_rdata),

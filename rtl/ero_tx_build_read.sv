@@ -227,6 +227,7 @@ module ero_tx_build_read
       .WIDTH(CELL_ID_W)
   ) u_list_land (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (land_list_re),
       .i_raddr(land_list_addr),
       .o_rdata(land_list_cell),
@@ -240,6 +241,7 @@ module ero_tx_build_read
       .WIDTH(CELL_ID_W)
   ) u_list_emit (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_list_re),
       .i_raddr(i_list_addr),
       .o_rdata(o_list_cell),
@@ -390,6 +392,7 @@ module ero_tx_build_read
         .WIDTH(BEAT_W)
     ) u_bank (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (bank_read || bank_write),
         .i_we   (bank_write),
         .i_addr (bank_read ? ROW_W'(i_land_cell >> BANK_W) : ROW_W'(write_cell >> BANK_W)),

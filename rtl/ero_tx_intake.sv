@@ -254,6 +254,7 @@ module ero_tx_intake
       .WIDTH($bits(conn_state_t))
   ) u_conn_state (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (beat_take && first_beat_r || retire_pop),
       .i_raddr(retire_pop ? retire_head.conn[CONN_W-1:0] : CONN_W'(i_wr_tdata[32+:16])),
       .o_rdata(state_read),
@@ -270,6 +271,7 @@ module ero_tx_intake
       .WIDTH(ENTRY_W)
   ) u_next (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (1'b0),
       .i_raddr('0),
       .o_rdata(next_rdata_unused),
@@ -383,6 +385,7 @@ module ero_tx_intake
       .WIDTH(BEAT_W)
   ) u_pool (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (pool_we || i_pool_re),
       .i_we   (pool_we),
       .i_addr (pool_we ? write_addr : read_addr),
@@ -503,6 +506,7 @@ module ero_tx_intake
       .WIDTH($bits(tx_desc_t))
   ) u_desc (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_desc_re),
       .i_raddr(i_desc_entry),
       .o_rdata(o_desc),

@@ -366,6 +366,7 @@ module ero_tx_sched
       .WIDTH($bits(deficit_t))
   ) u_deficit_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (read_valid),
       .i_raddr(read_conn),
       .o_rdata(deficit_rdata),
@@ -385,6 +386,7 @@ module ero_tx_sched
       .WIDTH($bits(conn_cfg_t))
   ) u_cfg_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (read_valid),
       .i_raddr(read_conn),
       .o_rdata(cfg_rdata),

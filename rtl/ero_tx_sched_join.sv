@@ -112,6 +112,7 @@ module ero_tx_sched_join #(
         .WIDTH(CONN_W)
     ) u_bank (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (read && read_bank == BANK_W'(bank)),
         .i_raddr(read_pos_r[POS_W-1:BANK_W]),
         .o_rdata(bank_rdata[bank]),

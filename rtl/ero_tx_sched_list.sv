@@ -76,6 +76,7 @@ module ero_tx_sched_list #(
       .WIDTH(CONN_W)
   ) u_links (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (link_read),
       .i_raddr(o_second),
       .o_rdata(link_rdata),

@@ -204,6 +204,7 @@ module ero_tx_sched_sums
       .WIDTH(COUNT_W)
   ) u_credit_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (table_read && (!i_phase || credit_pop)),
       .i_raddr(credit_raddr),
       .o_rdata(credit_rdata),
@@ -217,6 +218,7 @@ module ero_tx_sched_sums
       .WIDTH(COUNT_W)
   ) u_slack_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (table_read && (!i_phase || done_pop)),
       .i_raddr(slack_raddr),
       .o_rdata(slack_rdata),

@@ -1,4 +1,5 @@
 ero_pkg.sv
+ero_ram_hold.sv
 ero_ram_1r1w.sv
 ero_fifo.sv
 ero_fifo_ram.sv

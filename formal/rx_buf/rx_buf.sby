@@ -33,6 +33,7 @@ safe: chformal -assert -remove c:*a_conservation c:*a_unused_kept c:*a_empty_aft
 [files]
 files.f
 ../../rtl/ero_pkg.sv
+../../rtl/ero_ram_hold.sv
 ../../rtl/ero_ram_1r1w.sv
 ../../rtl/ero_fifo.sv
 ../../rtl/ero_fifo_ram.sv

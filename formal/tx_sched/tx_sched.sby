@@ -40,6 +40,7 @@ prep -top fv_ero_tx_sched
 [files]
 files.f
 ../../rtl/ero_pkg.sv
+../../rtl/ero_ram_hold.sv
 ../../rtl/ero_ram_1r1w.sv
 ../../rtl/ero_fifo.sv
 ../../rtl/ero_tx_sched_list.sv

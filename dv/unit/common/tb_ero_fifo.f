@@ -1,3 +1,4 @@
+rtl/ero_ram_hold.sv
 rtl/ero_ram_1r1w.sv
 rtl/ero_fifo.sv
 rtl/ero_fifo_ram.sv

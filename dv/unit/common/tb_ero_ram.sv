@@ -48,6 +48,7 @@ module tb_ero_ram;
         .CYCLES  (CYCLES)
     ) u_checker (
         .i_clk          (clk),
+        .i_rst_n        (rst_n),
         .o_done         (done[index]),
         .o_errors       (errors[index]),
         .o_checked_reads(checked_reads[index]),

@@ -7,6 +7,7 @@ module tb_ero_ram_checker #(
     localparam int ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input  logic i_clk,
+    input  logic i_rst_n,
     output logic o_done,
     output int   o_errors,
     output int   o_checked_reads,
@@ -28,6 +29,7 @@ module tb_ero_ram_checker #(
         .WIDTH(WIDTH)
     ) u_dut (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (read_enable),
         .i_raddr(read_addr),
         .o_rdata(read_data),
@@ -42,6 +44,7 @@ module tb_ero_ram_checker #(
         .WIDTH(WIDTH)
     ) u_dut (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (read_enable),
         .i_we   (write_enable),
         .i_addr (read_addr),
@@ -86,6 +89,7 @@ module tb_ero_ram_checker #(
     read_before = 1'b0;
     held_addr = '0;
     cycle = 0;
+    wait (i_rst_n === 1'b1);
 
     while (cycle < longint'(CYCLES)) begin
       @(negedge i_clk);

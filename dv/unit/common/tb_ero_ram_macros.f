@@ -1,5 +1,6 @@
 +define+ERO_ASAP7_MACROS
 dv/macros/asap7_macros.sv
+rtl/ero_ram_hold.sv
 rtl/ero_ram_sp.sv
 rtl/ero_ram_1r1w.sv
 dv/unit/common/tb_ero_clock_reset.sv

@@ -2,6 +2,7 @@
 +incdir+dv/unit/place
 rtl/ero_pkg.sv
 rtl/ero_place_pkg.sv
+rtl/ero_ram_hold.sv
 rtl/ero_ram_sp.sv
 rtl/ero_ram_1r1w.sv
 rtl/ero_fifo.sv

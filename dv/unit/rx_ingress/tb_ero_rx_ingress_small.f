@@ -2,6 +2,7 @@
 rtl/ero_pkg.sv
 rtl/ero_rx_ingress_pkg.sv
 rtl/ero_fifo.sv
+rtl/ero_ram_hold.sv
 rtl/ero_ram_sp.sv
 rtl/ero_rr_pick.sv
 rtl/ero_rx_ingress_scan.sv

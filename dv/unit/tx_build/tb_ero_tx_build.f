@@ -1,6 +1,7 @@
 +incdir+dv/model
 +incdir+dv/unit/tx_build
 rtl/ero_pkg.sv
+rtl/ero_ram_hold.sv
 rtl/ero_ram_sp.sv
 rtl/ero_ram_1r1w.sv
 rtl/ero_fifo.sv

@@ -1,4 +1,5 @@
 rtl/ero_pkg.sv
+rtl/ero_ram_hold.sv
 rtl/ero_ram_1r1w.sv
 rtl/ero_fifo.sv
 rtl/ero_tx_sched_list.sv

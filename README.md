@@ -183,8 +183,6 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   that pop would be reported as an error.
 - AXI RREADY and BREADY are low while `i_rst_n` is low, so responses still due
   from a memory that is not reset with the engine arrive after the reset.
-- The read-hold select of the RAM wrappers' macro build is not reset; no
-  reader takes a word before its first read.
 - A weighted-share check with four connections in the transmit builder's unit
   testbench showed equal shares and was removed without finding the cause; the
   32-connection fairness tests at the top level pass.
