@@ -378,13 +378,14 @@ inside the same block. Strobes mark the bytes written. Writes of one
 connection carry one AXI ID while it has writes outstanding, and different
 connections never share an ID. At most 32 writes are outstanding, and at most
 ``WR_CAP`` of one connection. A new ``WR_CAP``, ``BURST_MIN`` or ``HOLD_CAP``
-applies from the register write's response, at each connection's next write,
-burst plan or record read respectively. Nothing issued is recalled, so a
-connection at or above a lowered ``WR_CAP`` may issue one more write, and one
-stopped at an old cap may wait for its next write response or for one of its
-held completions to leave. Reads fetch extent lists and, on transmit,
-payload. At most 64 reads are outstanding. Each read has its own ID, so read
-data may return in any order across IDs.
+applies from the register write's response, at each connection's next planned
+or answered write, burst plan or record read respectively. Nothing planned is
+recalled, so after the response a connection at or above a lowered
+``WR_CAP`` still issues the writes it had planned (up to nine wait for AW, and
+at most one while AWREADY stays high) and one more. A connection stopped at an old cap may wait for its next write response
+or for one of its held completions to leave. Reads fetch extent lists and, on
+transmit, payload. At most 64 reads are outstanding. Each read has its own ID,
+so read data may return in any order across IDs.
 
 The targets hold for a write-response latency of up to 400 cycles. Beyond it
 the receive rate falls, and nothing is lost.

@@ -92,13 +92,13 @@ file's first lines give its format), and on a line there that excuses no run.
 | ingress, back-to-back 28-byte CapsuleResp with header digest | 1.77 PDUs a cycle | `make test` (rx_ingress unit test) |
 | place alone, back-to-back short capsules | 1.28 to 1.33 capsules a cycle | `make test` (place unit test) |
 | receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.576 beats a cycle, target one (missed); credit, not the buffer, leaves rx idle | `make test` (top test rx_rate_full) |
-| receive, back-to-back CapsuleResp with header digest | 0.983 PDUs a cycle on rx and 0.976 on cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
+| receive, back-to-back 28-byte CapsuleResp with header digest: 125 on each of 16 initiator connections (2,000, of which 320 close a context), G 8,192 bytes and K 0, 1,448-byte segments of randomly drawn connections sent whenever credit allows, cap and rxcr always ready, between the 10% and 90% marks | 0.983 PDUs a cycle on rx and 0.976 on cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
 | receive, one connection's write responses and reads withheld | others' rate 0.0% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
 | capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
 | capsule latency, 256 connections of data load | up to 3,464 cycles, limit 24 (missed) | `make test` (top test latency_full) |
 | capsule latency budget per unit | receive buffer at most 4 cycles (row 4); parse 3 (row 2); place 11 from the ready bit to cap (rows 9 and 2) | `make test` (rx_buf_latency, assertion in parse, place unit test) |
-| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows that then open at once, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.88 to 0.91 beats a cycle, target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full) |
-| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections fed while each owes under 2,500 bytes and windows kept open | 0.74 to 0.76 PDUs a cycle at the top, 0.67 in the unit test (target 0.5) | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp) |
+| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows, each then opened at once by exactly the bytes its connection owes, weights (1 to 15) and transmit alignment codes drawn per connection and each payload at a 4 KiB boundary or 1 to 63 bytes past it at even odds (draws of seed 1), QUANTUM at its reset value, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.894 beats a cycle, 0.911 at full size, target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full) |
+| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.737 PDUs a cycle at the top, 0.759 at full size, 0.672 in the unit test (target 0.5) | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp) |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
 | whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +542 ps (period 2,458 ps), netlist +270 ps; 1,220,709 cells, 729,063 um2 | `make synth` |
