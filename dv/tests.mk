@@ -123,6 +123,8 @@ TESTS += top_credit_tail_full:tb_top:dv/tb/tb_top_full.f:1:+test=credit_tail
 TESTS += top_h2c_range:tb_top:dv/tb/tb_top_small.f:1,2:+test=h2c_range,random-start=ero_top
 TESTS += top_r2t_wrap:tb_top:dv/tb/tb_top_small.f:1:+test=r2t_wrap,random-start=ero_top
 TESTS += top_grant_reenable:tb_top:dv/tb/tb_top_small.f:1,2:+test=grant_reenable,random-start=ero_top
+TESTS += top_kept_grant:tb_top:dv/tb/tb_top_small.f:1,2:+test=kept_grant,random-start=ero_top
+TESTS += top_kept_grant_full:tb_top:dv/tb/tb_top_full.f:1:+test=kept_grant
 
 # Capsule records across enables of other connections, the capsule descriptor on every beat, and
 # the layout check of raw PDUs

@@ -11,6 +11,10 @@ class ero_credit_connection;
   longint unsigned received;
   longint unsigned grants;
   longint unsigned late_grants;  // after the close, past the grace period
+  longint unsigned kept_bytes;  // grant offered at the close that left after it, retired
+  longint unsigned first_grant;  // edge of the first grant of this life
+  longint unsigned last_grant;  // edge of the latest grant of this life
+  longint unsigned enable_commit;  // MODE_CMD write of the enable, 0 until known
   bit drained_at[longint unsigned];  // stream offsets at which all granted credit had arrived
 
   function longint window();
@@ -23,10 +27,11 @@ class ero_credit_checker;
   int unsigned errors;
   int unsigned close_grace = 64;  // cycles a grant may trail the close flag or a fence
   int unsigned buffer_bytes;  // bound on the windows of all open connections, 0 for none
+  bit report_errors = 1'b1;  // off for tests that expect a violation
 
   local function void fail(string text);
     errors++;
-    $error("credit: %s", text);
+    if (report_errors) $error("credit: %s", text);
   endfunction
 
   // A burst may end inside a 64-byte block at the connection's last granted byte, once all of
@@ -57,9 +62,31 @@ class ero_credit_checker;
     state.fence_cycle = cycle;
   endfunction
 
-  function void disable_connection(int unsigned conn);
+  // Every grant of the life leaves before the response to the disable; response is the first
+  // edge at which it was valid, 0 where the test does not know it
+  function void disable_connection(int unsigned conn, longint unsigned response = 0);
     ero_credit_connection state = connection(conn);
     state.enabled = 1'b0;
+    if (response != 0 && state.grants != 0 && state.last_grant >= response)
+      fail($sformatf(
+           "grant to connection %0d at cycle %0d, not before the response to its disable at %0d",
+           conn,
+           state.last_grant,
+           response
+           ));
+  endfunction
+
+  // No grant of the new life leaves before the write to MODE_CMD that commits the enable
+  function void enable_committed(int unsigned conn, longint unsigned written);
+    ero_credit_connection state = connection(conn);
+    state.enable_commit = written;
+    if (state.grants != 0 && state.first_grant < written)
+      fail($sformatf(
+           "grant to connection %0d at cycle %0d, before the commit of its enable at cycle %0d",
+           conn,
+           state.first_grant,
+           written
+           ));
   endfunction
 
   // Every byte of window has room in the buffer behind it
@@ -71,13 +98,29 @@ class ero_credit_checker;
     return total;
   endfunction
 
-  function void grant(int unsigned conn, int unsigned bytes, longint unsigned cycle);
+  // A grant offered before the close or the fence took hold may still leave after it, and
+  // belongs to the life that the close ends. offer is the edge at which rxcr valid rose for it.
+  function void grant(int unsigned conn, int unsigned bytes, longint unsigned cycle,
+                      longint unsigned offer = 0);
     ero_credit_connection state = connection(conn);
+    if (offer == 0) offer = cycle;
+    if (state.grants == 0) state.first_grant = cycle;
+    state.last_grant = cycle;
     state.granted += 64'(bytes);
     state.grants++;
     if (!state.enabled)
-      fail($sformatf("grant of %0d bytes to disabled connection %0d", bytes, conn));
-    if (state.fenced && cycle > state.fence_cycle + 64'(close_grace))
+      fail($sformatf(
+           "grant of %0d bytes to disabled connection %0d at cycle %0d", bytes, conn, cycle));
+    else if (state.enable_commit != 0 && cycle < state.enable_commit)
+      fail($sformatf(
+           "grant of %0d bytes to connection %0d at cycle %0d, before its enable at cycle %0d",
+           bytes,
+           conn,
+           cycle,
+           state.enable_commit
+           ));
+    if (state.fenced && cycle > state.fence_cycle + 64'(close_grace) &&
+        offer > state.fence_cycle + 64'(close_grace))
       fail($sformatf(
            "grant of %0d bytes to connection %0d, %0d cycles after its fence opened",
            bytes,
@@ -93,13 +136,16 @@ class ero_credit_checker;
            buffer_bytes
            ));
     if (state.closed && cycle > state.close_cycle + 64'(close_grace)) begin
-      state.late_grants++;
-      fail($sformatf(
-           "grant of %0d bytes to connection %0d, %0d cycles after its close",
-           bytes,
-           conn,
-           cycle - state.close_cycle
-           ));
+      if (offer > state.close_cycle + 64'(close_grace)) begin
+        state.late_grants++;
+        fail($sformatf(
+             "grant of %0d bytes to connection %0d, %0d cycles after its close, offered %0d after it",
+             bytes,
+             conn,
+             cycle - state.close_cycle,
+             offer - state.close_cycle
+             ));
+      end else state.kept_bytes += 64'(bytes);
     end
     if (state.received == 0 && state.granted > state.guar)
       fail($sformatf(

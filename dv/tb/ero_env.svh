@@ -102,6 +102,8 @@ class ero_env;
   int unsigned grant_delay = 48;  // cycles with rxcr ready in which the grant of G must arrive
   longint unsigned grants;
   longint unsigned credit_stalls[$];  // cycles in which rxcr was not ready
+  longint unsigned offer_cycle;  // edge at which the grant now on rxcr was first valid, 0 for none
+  longint unsigned grant_offer;  // offer_cycle of the grant taken at the latest edge
 
   // FIGURES
   longint unsigned rx_beats;
@@ -274,10 +276,18 @@ class ero_env;
     forever begin
       @(posedge rx_vif.clk);
       cycle++;
-      if (!rx_vif.rst_n) continue;
+      if (!rx_vif.rst_n) begin
+        offer_cycle = 0;
+        continue;
+      end
       if (!credit_vif.ready) begin
         credit_stalls.push_back(cycle);
         if (credit_stalls.size() > 100_000) void'(credit_stalls.pop_front());
+      end
+      if (credit_vif.valid && offer_cycle == 0) offer_cycle = cycle;
+      if (credit_vif.valid && credit_vif.ready) begin
+        grant_offer = offer_cycle;
+        offer_cycle = 0;
       end
       if (wr_vif.tvalid && wr_vif.tready && wr_vif.tlast) take_request();
       if (rx_vif.tvalid && rx_vif.tready) take_rx_beat();
@@ -403,7 +413,7 @@ class ero_env;
         if (trace)
           $display("env: cycle %0d grant conn %0d bytes %0d", cycle, word.conn, word.bytes);
         grants++;
-        credit.grant(32'(word.conn), 32'(word.bytes), cycle);
+        credit.grant(32'(word.conn), 32'(word.bytes), cycle, grant_offer);
         tcp.grant(32'(word.conn), 32'(word.bytes));
       end
       while (memory_port.new_writes.size() != 0)
@@ -669,6 +679,7 @@ class ero_env;
            guar_given
            ));
     else begin
+      credit.enable_committed(conn, firmware.command_written);
       guar_given += mode.guar;
       if (lent_bound(conn) <= 64'(guar_pool() - guar_given))
         awaiting_guar[conn] = lite.write_cycle[REG_MODE_CMD];

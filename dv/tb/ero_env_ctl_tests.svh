@@ -213,7 +213,8 @@ class ero_ctl_kit;
 
   // A commit and its outcome; a refused one leaves the entry as it was and REFUSED set until the
   // next command
-  task commit(int unsigned conn, ero_conn_mode mode, bit refuse, int unsigned reason, string what);
+  task commit(int unsigned conn, ero_conn_mode mode, bit refuse, int unsigned reason, string what,
+              input bit retry = 1'b0);
     ero_mode_words words = new();
     ero_mode_words earlier = new();
     ero_mode_words after = new();
@@ -223,7 +224,8 @@ class ero_ctl_kit;
 
     if (refuse) env.firmware.load(conn, earlier, status);
     words.from_mode(mode);
-    env.firmware.commit(conn, words, refused, got);
+    if (retry) env.firmware.commit_disable(conn, words, refused, got);
+    else env.firmware.commit(conn, words, refused, got);
     if (!refuse) begin
       check(!refused, $sformatf("%s: refused with reason %0d", what, got));
       env.firmware.load(conn, after, status);
@@ -308,12 +310,12 @@ class ero_ctl_kit;
     bit [31:0] prior;
     read(REG_GUAR_FREE, prior);
     mode.enable = 1'b0;
-    commit(conn, mode, 1'b0, 0, what);
+    commit(conn, mode, 1'b0, 0, what, 1'b1);
+    env.credit.disable_connection(conn, env.firmware.disable_response);
     expect_reg(REG_GUAR_FREE, prior + 32'(mode.guar), $sformatf("%s: GUAR_FREE", what));
     env.guar_given -= mode.guar;
     env.modes[conn].enable = 1'b0;
     env.model.disable_connection(conn);
-    env.credit.disable_connection(conn);
     env.intake.enabled[conn] = 1'b0;
   endtask
 
@@ -787,6 +789,9 @@ class ero_test_regs_fields extends ero_test_regs;
     bit [31:0] prior;
     bit [15:0] addresses[4];
     bit done;
+    int unsigned waited;
+    int unsigned spare = env.conns - 1;
+    credit_t offer;
 
     // Reason 6: disable before the fence has completed, before the close and while reported
     mode = env.modes[1].copy();
@@ -802,6 +807,49 @@ class ero_test_regs_fields extends ero_test_regs;
     kit.expect_conn_status(1, 32'h0D, "fault entry popped");
     kit.disable_conn(1, "disable of a fenced and closed connection");
     kit.expect_conn_status(1, 32'h0C, "disabled");
+    kit.expect_reg(REG_GUAR_FREE, env.guar_pool() - env.guar_given, "GUAR_FREE after the disable");
+
+    // Reason 9: disable while the grant of the enable waits on rxcr, reason 6 first while reported
+    env.credit_sink.ready_percent = 0;
+    env.wait_cycles(2);
+    env.enable(spare, env.new_mode(ROLE_TARGET, 256, 0));
+    waited = 0;
+    while (!env.credit_vif.valid && waited < 200) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    offer = credit_t'(env.credit_vif.payload);
+    check(env.credit_vif.valid && 32'(offer.conn) == spare, $sformatf(
+          "no grant of connection %0d offered on rxcr after its enable (valid %0d, connection %0d)",
+          spare,
+          env.credit_vif.valid,
+          offer.conn
+          ));
+    kit.fence(spare);
+    kit.wait_conn_status(spare, 32'h15, 32'h1F, 20_000, "fence of the spare connection", done);
+    kit.close(spare);
+    kit.wait_conn_status(spare, 32'h1D, 32'h1F, 20_000, "close of the spare connection", done);
+    mode = env.modes[spare].copy();
+    mode.enable = 1'b0;
+    kit.commit(spare, mode, 1'b1, REASON_DISABLE, "disable while reported and a grant waits");
+    kit.pop_fault(spare, ERR_FENCE_CMD, "fence of the spare connection");
+    kit.expect_conn_status(spare, 32'h0D, "fault entry of the spare connection popped");
+    kit.commit(spare, mode, 1'b1, REASON_GRANT_WAIT, "disable while a grant waits on rxcr");
+    kit.commit(spare, mode, 1'b1, REASON_GRANT_WAIT, "second disable while a grant waits on rxcr");
+    check(env.credit.connection(spare).granted == 0,
+          "the spare connection was granted with rxcr not ready");
+    env.credit_sink.ready_percent = 100;
+    waited = 0;
+    while (env.credit.connection(
+        spare
+    ).granted == 0 && waited < 200) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(env.credit.connection(spare).granted != 0,
+          "the waiting grant of the spare connection never left");
+    kit.disable_conn(spare, "disable once the grant has left");
+    kit.expect_conn_status(spare, 32'h0C, "spare connection disabled");
     kit.expect_reg(REG_GUAR_FREE, env.guar_pool() - env.guar_given, "GUAR_FREE after the disable");
 
     // Fault FIFO: a FENCE write, with its interrupt enabled ahead

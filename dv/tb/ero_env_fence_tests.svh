@@ -254,12 +254,13 @@ class ero_fence_firmware;
   endtask
 
   task disable_commit(int unsigned conn, output bit refused, output int unsigned reason,
-                      input bit enable = 1'b0);
+                      input bit enable = 1'b0, input bit retry = 1'b0);
     ero_conn_mode  mode = env.modes[conn].copy();
     ero_mode_words words = new();
     mode.enable = enable;
     words.from_mode(mode);
-    env.firmware.commit(conn, words, refused, reason);
+    if (retry) env.firmware.commit_disable(conn, words, refused, reason);
+    else env.firmware.commit(conn, words, refused, reason);
   endtask
 
   task expect_refused(int unsigned conn, string what);
@@ -361,13 +362,13 @@ class ero_fence_firmware;
     expect_status(conn, ST_ENABLED | ST_FENCED | ST_CLOSED, ST_ALL, "popped");
 
     if (tx != null) tx.close_window(conn);
-    disable_commit(conn, refused, reason);
+    disable_commit(conn, refused, reason, 1'b0, 1'b1);
     check(!refused, $sformatf(
           "connection %0d: disable after fence, close and pop refused, reason %0d", conn, reason));
     if (refused) return;
+    env.credit.disable_connection(conn, env.firmware.disable_response);
     env.guar_given -= env.modes[conn].guar;
     env.model.disable_connection(conn);
-    env.credit.disable_connection(conn);
     env.intake.enabled[conn] = 1'b0;
     expect_status(conn, '0, ST_ENABLED, "disabled");
     expect_guar_free($sformatf("after connection %0d was disabled", conn));

@@ -14,6 +14,7 @@ localparam int unsigned REASON_WEIGHT_MSS = 5;
 localparam int unsigned REASON_DISABLE = 6;
 localparam int unsigned REASON_FENCED = 8;
 localparam int unsigned REASON_MAXH2C = 7;
+localparam int unsigned REASON_GRANT_WAIT = 9;
 
 // Staged mode fields, as the registers hold them
 class ero_mode_words;
@@ -56,6 +57,13 @@ endclass
 // FIRMWARE
 // Mode commands as firmware issues them, on top of the register driver.
 class ero_env_firmware extends ero_register_driver;
+  int unsigned disable_limit = 20_000;  // cycles a disable may be refused for a waiting grant
+  longint unsigned command_written;  // edge at which the last MODE_CMD write was taken
+  longint unsigned command_response;  // first edge at which that write's response was valid
+  longint unsigned disable_written;  // first MODE_CMD write of the last retried disable
+  longint unsigned disable_response;  // response to its last MODE_CMD write
+  int unsigned grant_waits;  // disables refused with REASON_GRANT_WAIT
+
   function new(ero_axil_manager bus);
     super.new(bus);
   endfunction
@@ -88,6 +96,8 @@ class ero_env_firmware extends ero_register_driver;
     int unsigned polls = 0;
     write(REG_MODE_CONN, 32'(conn));
     write(REG_MODE_CMD, code);
+    command_written  = bus.write_cycle[REG_MODE_CMD];
+    command_response = bus.response_first;
     do begin
       read(REG_MODE_CMD, status);
       polls++;
@@ -104,6 +114,32 @@ class ero_env_firmware extends ero_register_driver;
     command(conn, MODE_CMD_COMMIT, status);
     refused = status[1];
     reason  = 32'(status[7:4]);
+  endtask
+
+  // A disable is refused while a grant of the connection waits on rxcr, so it is committed again
+  // until the grant has left. A grant waits only while the TCP engine holds rxcr ready low, and
+  // a wait past disable_limit cycles is an error.
+  task commit_disable(int unsigned conn, ero_mode_words words, output bit refused,
+                      output int unsigned reason);
+    disable_written = 0;
+    forever begin
+      commit(conn, words, refused, reason);
+      if (disable_written == 0) disable_written = command_written;
+      disable_response = command_response;
+      if (!refused || reason != REASON_GRANT_WAIT) return;
+      grant_waits++;
+      if (bus.cycle - disable_written >= 64'(disable_limit)) begin
+        complain($sformatf(
+                 "disable of connection %0d still refused for a waiting grant %0d cycles after %s",
+                 conn,
+                 bus.cycle - disable_written,
+                 $sformatf(
+                     "its first commit at cycle %0d", disable_written
+                 )
+                 ));
+        return;
+      end
+    end
   endtask
 
   task load(int unsigned conn, ero_mode_words words, output bit [31:0] status);

@@ -530,6 +530,53 @@ module tb_model_selftest;
     return record;
   endfunction
 
+  // CREDIT LIVES
+  // Grants of a connection across a close, its disable and a new enable
+  function automatic void test_credit_lives();
+    ero_credit_checker credit = new();
+    ero_credit_connection closed;
+    credit.report_errors = 1'b0;
+
+    // The grant offered before the close leaves late and belongs to the closed life
+    credit.enable(1, 1024, 0);
+    credit.enable_committed(1, 5);
+    credit.received(1, 0, 1'b1, 100);
+    credit.grant(1, 960, 900, 50);
+    closed = credit.connection(1);
+    check(credit.errors == 0 && closed.kept_bytes == 960, $sformatf(
+          "credit: kept grant flagged (%0d errors, %0d kept)", credit.errors, closed.kept_bytes));
+    credit.grant(1, 64, 950, 920);
+    check(credit.errors == 1, $sformatf(
+          "credit: grant offered after the close not flagged (%0d)", credit.errors));
+    credit.disable_connection(1, 1000);
+    check(credit.errors == 1, $sformatf(
+          "credit: grants before the disable's response flagged (%0d)", credit.errors));
+
+    // A grant at or after the response to the disable
+    credit.enable(2, 2048, 0);
+    credit.grant(2, 1024, 300);
+    credit.disable_connection(2, 300);
+    check(credit.errors == 2, $sformatf(
+          "credit: grant at the disable's response not flagged (%0d)", credit.errors));
+    credit.grant(2, 64, 400);
+    check(credit.errors == 3, $sformatf(
+          "credit: grant while disabled not flagged (%0d)", credit.errors));
+
+    // The new life: nothing before its commit, and never over G + K
+    credit.enable(2, 128, 0);
+    credit.grant(2, 128, 450);
+    credit.enable_committed(2, 460);
+    check(credit.errors == 4, $sformatf(
+          "credit: grant before the enable's commit not flagged (%0d)", credit.errors));
+    credit.enable(3, 128, 0);
+    credit.enable_committed(3, 500);
+    credit.grant(3, 128, 520);
+    check(credit.errors == 4, $sformatf("credit: grant of G flagged (%0d)", credit.errors));
+    credit.grant(3, 1024, 530);
+    check(credit.errors == 6, $sformatf(
+          "credit: grant over G before any byte and over G + K not flagged (%0d)", credit.errors));
+  endfunction
+
   // TRANSMIT MODEL AND CAP PACKING
   function automatic void test_tx_model(ero_random rng);
     ero_rx_model rx = new();
@@ -963,6 +1010,7 @@ module tb_model_selftest;
     test_pdu_round_trip(rng);
     test_pdu_malformed(rng);
     test_rx_model(rng);
+    test_credit_lives();
     test_tx_model(rng);
     test_cap_assembler(rng);
     test_segments(rng);
