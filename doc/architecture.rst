@@ -316,10 +316,10 @@ closed. Freed bytes are granted again, from the connection's own share first
 and then from the pool up to K. The pool lends beyond G only against bytes the
 connection has freed, never with the enable. A connection that could not be
 topped up waits in a FIFO for pool space, so no loop scans the connections.
-Granted bytes go out on rxcr through a queue of 16 grants, where a grant
-joins the newest entry of its connection when the queue holds at least two
-entries, so the entry offered on rxcr never changes. Events enter the engine
-through short queues (``ero_rx_buf_admit``), and an event waits while one of
+Granted bytes go out on rxcr through a queue of 16 grants. A grant joins the
+queue's newest entry when that entry is of its connection and the queue holds
+at least two entries, so the entry offered on rxcr never changes. Events enter
+the engine through short queues (``ero_rx_buf_admit``), and an event waits while one of
 its own connection is still in the engine's pipeline.
 
 The engine takes configuration writes at least 4 cycles apart, which the mode
@@ -332,18 +332,15 @@ return to the share or pool without a new grant, both partly filled tail cells
 are released at once (no byte will join them), and a waiting entry for the
 connection is dropped when it reaches the head of the wait FIFO. The rule holds
 until the connection is enabled again. When the close reaches the engine's
-second stage, the connection's grants in the rxcr queue are dropped, except
-the head when it is the connection's, because an offered grant can't be
-withdrawn. That grant's bytes stay outstanding. The next
-configuration write of the connection samples whether it still waits, in the
-cycle the write reaches the buffer: if it has left, the write retires its
-bytes, and if not, they stay granted, so an enable grants G less them. When
-the grant is larger than the new G + K, the connection then holds more than
-G + K, and the pool lacks the difference that GUAR_FREE counts as free. A
-grant that leaves between the write to MODE_CMD and the sample is retired
-although it left after the write. Between a disable and the next commit a
-waiting grant's bytes stay reserved, so the pool holds that much less than
-GUAR_FREE says.
+second stage, it retires every byte granted to the connection that has not
+arrived, and the connection's grants in the rxcr queue are dropped. The head
+stays, because an offered grant can't be withdrawn, and it still leaves rxcr.
+Its bytes were retired with the rest, so it counts toward no life, and the pool
+may lend them again at once. That is safe because nothing more arrives on the
+closed connection. A closed connection therefore has nothing outstanding, and
+its next enable starts from zero. ``ero_ctl`` keeps the disable from passing
+the offered grant (see "Fencing"), so every grant that leaves rxcr after a
+disable belongs to the next enable.
 
 Fence flush. A marker bit per connection is set when its fence marker chunk
 leaves the fill stage and cleared by the list reset of the next enable. On
@@ -952,7 +949,20 @@ the connection. The buffer reports each close flag once its credit engine has
 applied it, and that report sets CLOSED in ``ero_ctl``, so a disable and a
 new enable can't overtake a close still in the pipeline. ``ero_ctl`` refuses
 every commit on a fenced connection but the disable, so no unit sees an enable
-between a mark and the disable. Digest-error counters sit in a one-read-one-write RAM, one word
+between a mark and the disable.
+
+The disable is also refused while rxcr offers a grant of the connection
+(REASON 9). The mode sequence registers rxcr valid and not ready, with the
+connection, every cycle, and compares the copy with the commit's connection in
+its check cycle. A grant offered and not taken stays offered, so the copy shows
+a grant that still waits in the check cycle. The close report leaves the credit
+engine five cycles after the close dropped the connection's queued grants, and
+a closed connection gets no new grant. A grant that the copy does not show can
+therefore never be offered before the next enable. A disable needs CLOSED
+(REASON 6), so no grant of a disabled connection leaves rxcr, and the TCP
+engine counts every grant before the disable's response to the closed life.
+
+Digest-error counters sit in a one-read-one-write RAM, one word
 per connection, and are incremented by read-modify-write from the error port
 of parse, which raises at most one event a cycle. A register read of the
 counters takes the read port in a cycle without an increment. The counter RAM

@@ -484,10 +484,13 @@ without the rewind.
        grants nothing and C holds 4,096 against G + K = 128, and the pool
        lacks what GUAR_FREE counts as free.
      - high
-     - None in this release. It needs the mode commit to wait, or to be
-       refused, while the grant waits. The interface states the case, and it
-       is listed as a known issue.
-     - rx_buf_kept_grant unit test, which fails
+     - The close retires the offered grant's bytes with the rest of C's
+       outstanding credit, so the grant counts toward no life. A disable is
+       refused (REASON 9) while a grant of C waits on rxcr, and firmware
+       retries it, so no grant of C leaves between the disable and the next
+       enable.
+     - rx_buf_kept_grant unit test; top tests top_kept_grant,
+       top_kept_grant_full; credit proof (kept grant properties)
    * - R5-02
      - A report waits while C's list moves on, its cell is freed and taken
        again as the same list's tail with the same fill. The rewind then
@@ -525,9 +528,12 @@ without the rewind.
        grant, so a grant that leaves around the enable may be counted in two
        lives.
      - medium
-     - None in this release. The interface gives the sampling point and the
-       window it leaves open.
-     - none
+     - No commit samples the grant. The close retires it, and the disable is
+       refused while it waits, so every grant of C that leaves rxcr before the
+       response to the accepted disable belongs to the closed life, and every
+       later one to the next enable.
+     - rx_buf_kept_grant unit test; top tests top_kept_grant,
+       top_kept_grant_full
    * - R5-07
      - A read drains its list while eight reports are open.
      - low

@@ -32,7 +32,11 @@ is low, every valid is low), no AXI request is issued, and AXI4-Lite accesses
 to registers backed by RAM (the mode table and the per-connection counters)
 are held. The other registers answer from the first cycle after reset.
 ``STATUS.INIT_DONE`` shows the end of the sweep. After reset every connection
-is disabled and every context invalid.
+is disabled and every context invalid. A reset ends every connection's life on
+rxcr and txcr. Receive credit granted before it, and a grant offered when it
+came, counts toward no later enable, so the TCP engine clears its receive
+windows with the engine's reset. Send-window credit taken on txcr before it
+is forgotten.
 
 Parameters
 ----------
@@ -124,14 +128,13 @@ until it is enabled again, and bytes that leave the buffer or are discarded
 after it are retired without a grant. A grant decided before that may still
 leave rxcr after the close was taken on rx, but once the close has reached the
 buffer only the grant offered on rxcr at that moment can leave. The
-connection's other queued grants are dropped. The offered grant stays
-reserved until the connection's next mode commit reaches the buffer, at about
-the time of the response to that write to MODE_CMD. If the grant has left rxcr
-by then, its bytes are retired. If it still waits, it counts toward the new
-life, and an enable then grants G less its bytes, or nothing when they exceed
-G. Note that the TCP engine can't tell a grant that leaves between the write
-and its response from one of the new life, and that a waiting grant larger
-than the new G + K leaves the connection above G + K.
+connection's other queued grants are dropped. The offered grant belongs to the
+life that the close ends, and its bytes return to the share or the pool when
+the close reaches the buffer, as CLOSED is set. A commit that disables
+the connection is refused while a grant of it waits on rxcr (REASON 9), so
+every grant of a connection that leaves rxcr before the response to the commit
+that disables it belongs to the closed life, none leaves while it is disabled,
+and every later grant belongs to the next enable.
 Bytes that arrive without credit are a protocol error of the TCP engine and are
 not checked.
 
@@ -511,9 +514,10 @@ that never arrived. Every byte discarded after the fence is retired as it is
 parsed. CLOSED is set once the close flag has passed the
 receive pipeline to the buffer, which takes a few tens of cycles after the
 beat that carries it is taken. Once the fence has completed and CLOSED is
-set, the connection holds no credit but a grant still waiting on rxcr (see
-"Receive stream"). Firmware then pops its fault entry and
-disables the connection, which returns its G to GUAR_FREE. An enable after
+set, the connection holds no credit, although the grant offered at the close
+may still wait on rxcr (see "Receive stream"). Firmware then pops its fault entry and
+disables the connection, which returns its G to GUAR_FREE. The disable is
+refused while that grant waits, and firmware retries it. An enable after
 that starts with fresh receive and transmit state and cleared digest-error
 counters. Its grant of G follows the enable rules of "Receive stream", and no
 byte of it leaves tx before txcr credit that arrived after the enable.
@@ -621,6 +625,7 @@ REASON    cause
 6         ENABLE cleared on an enabled connection unless it is FENCED, CLOSED and not REPORTED
 7         MODE_MAXH2C below 4,096 or not a multiple of 4
 8         ENABLE kept set on an enabled connection that is FENCING or FENCED
+9         ENABLE cleared on a connection that has a grant waiting on rxcr
 ========  ===================================================================
 
 When several causes apply, REASON gives the lowest of them.

@@ -56,6 +56,11 @@ module ero_ctl
     input  logic                        i_close_valid,  // close flag applied by the buffer
     input  logic       [ CONN_ID_W-1:0] i_close_conn,
 
+    // Receive credit grant on rxcr, as the TCP engine sees it
+    input logic                 i_rxcr_valid,
+    input logic                 i_rxcr_ready,
+    input logic [CONN_ID_W-1:0] i_rxcr_conn,
+
     input  logic i_units_init_done,
     output logic o_init_done,
     output logic o_irq
@@ -138,6 +143,9 @@ module ero_ctl
       .i_status_fenced  (status_fenced),
       .i_status_closed  (status_closed),
       .i_status_reported(status_reported),
+      .i_rxcr_valid     (i_rxcr_valid),
+      .i_rxcr_ready     (i_rxcr_ready),
+      .i_rxcr_conn      (i_rxcr_conn),
       .o_stage          (stage),
       .o_conn           (mode_conn),
       .o_busy           (mode_busy),

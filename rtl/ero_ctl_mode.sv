@@ -21,6 +21,11 @@ module ero_ctl_mode
     input logic i_status_closed,
     input logic i_status_reported,
 
+    // Receive credit grant on rxcr
+    input logic                 i_rxcr_valid,
+    input logic                 i_rxcr_ready,
+    input logic [CONN_ID_W-1:0] i_rxcr_conn,
+
     // Register fields
     output mode_t                  o_stage,
     output logic    [  CONN_W-1:0] o_conn,
@@ -74,6 +79,8 @@ module ero_ctl_mode
   logic write_hold_r;
   logic command_write;
   logic [CONN_ID_W-1:0] mode_conn_id;
+  logic grant_wait_r;  // a grant was offered on rxcr and not taken in the last cycle
+  logic [CONN_ID_W-1:0] grant_wait_conn_r;
 
   always_comb begin
     mode_conn_id = '0;
@@ -151,6 +158,8 @@ module ero_ctl_mode
       check_reason = REFUSE_MAXH2C;
     end else if (old_entry.enable && stage_r.enable && (i_status_fencing || i_status_fenced)) begin
       check_reason = REFUSE_FENCED;
+    end else if (!stage_r.enable && grant_wait_r && grant_wait_conn_r == mode_conn_id) begin
+      check_reason = REFUSE_GRANT_WAIT;
     end
     if (mode_state_r == MODE_APPLY) begin
       check_reason = check_reason_r;
@@ -225,6 +234,21 @@ module ero_ctl_mode
     end
   end
 
+  // GRANT ON RXCR
+  // A grant offered and not taken is still offered in the next cycle, so the registered copy
+  // shows a grant that waits in the check cycle. Once CLOSED is set the close has already dropped
+  // the connection's queued grants and no new one is made, so a grant of it that is not seen here
+  // can never be offered again before the next enable.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_wait_r <= 1'b0;
+      grant_wait_conn_r <= '0;
+    end else begin
+      grant_wait_r <= i_rxcr_valid && !i_rxcr_ready;
+      grant_wait_conn_r <= i_rxcr_conn;
+    end
+  end
+
   // STAGED FIELDS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,6 +310,11 @@ module ero_ctl_mode
 
   a_no_write_while_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !write_hold_r);
+
+  a_disable_meets_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_state_r == MODE_CHECK && mode_commit_r && !stage_r.enable &&
+      check_reason == REFUSE_NONE |-> !(i_rxcr_valid && i_rxcr_conn == mode_conn_id));
 
   a_cfg_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_valid |=> !o_cfg_valid);

@@ -51,7 +51,8 @@ package ero_ctl_pkg;
     REFUSE_SCHED   = 4'd5,  // weight zero or MSS too small
     REFUSE_DISABLE = 4'd6,  // disabling needs a completed, closed and popped fence
     REFUSE_MAXH2C  = 4'd7,  // maximum H2C data size under 4 KiB or not whole dwords
-    REFUSE_FENCED  = 4'd8   // an enabled connection with a fence kept enabled
+    REFUSE_FENCED  = 4'd8,  // an enabled connection with a fence kept enabled
+    REFUSE_GRANT_WAIT = 4'd9  // disabling while a grant of the connection waits on rxcr
   } refuse_e;
 
 endpackage

@@ -13,7 +13,6 @@ module ero_rx_buf_admit
 
     input  logic    i_cfg_valid,
     input  cfg_wr_t i_cfg,
-    input  logic    i_cfg_adopt,  // the grant kept at the close still waits on rxcr
     output logic    o_cfg_ready,
 
     input  logic                i_chunk_event_valid,
@@ -54,12 +53,11 @@ module ero_rx_buf_admit
     output logic                o_event_flush,
     output logic                o_event_enable,
     output logic [CREDIT_W-1:0] o_event_guar,
-    output logic [CREDIT_W-1:0] o_event_cap,
-    output logic                o_event_adopt
+    output logic [CREDIT_W-1:0] o_event_cap
 );
 
   localparam int CFG_DEPTH = 4;
-  localparam int CFG_W = CONN_A_W + 2 + 2 * CREDIT_W;
+  localparam int CFG_W = CONN_A_W + 1 + 2 * CREDIT_W;
   localparam int CHUNK_FLAGS = 2;
   // The chunk queue absorbs the events of other connections while the head waits for an event
   // of its own connection to leave the pipeline, so the write side does not stall on it.
@@ -89,7 +87,6 @@ module ero_rx_buf_admit
     logic                enable;
     logic [CREDIT_W-1:0] guar;
     logic [CREDIT_W-1:0] cap;
-    logic                adopt;
   } event_t;
 
   // EVENT QUEUES
@@ -104,7 +101,6 @@ module ero_rx_buf_admit
   logic cfg_chunk_queued;  // a close or marker event of the connection is queued
   logic cfg_drain_queued;  // a flush event of the connection is queued
   logic cfg_enable;
-  logic cfg_adopt;
   logic [CREDIT_W-1:0] cfg_guar;
   logic [CREDIT_W-1:0] cfg_cap;
 
@@ -127,22 +123,20 @@ module ero_rx_buf_admit
       .WIDTH(CFG_W),
       .DEPTH(CFG_DEPTH)
   ) u_cfg_fifo (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_cfg_valid),
       .o_ready(cfg_push_ready),
-      .i_data({
-        i_cfg.conn[CONN_A_W-1:0], i_cfg.mode.enable, i_cfg_adopt, i_cfg.mode.guar, i_cfg.mode.cap
-      }),
+      .i_data ({i_cfg.conn[CONN_A_W-1:0], i_cfg.mode.enable, i_cfg.mode.guar, i_cfg.mode.cap}),
       .o_valid(cfg_valid),
       .i_ready(cfg_pop),
-      .o_data(cfg_data),
+      .o_data (cfg_data),
       .o_count(cfg_count),
       .o_empty(cfg_empty),
-      .o_full(cfg_full)
+      .o_full (cfg_full)
   );
 
-  assign {cfg_conn, cfg_enable, cfg_adopt, cfg_guar, cfg_cap} = cfg_data;
+  assign {cfg_conn, cfg_enable, cfg_guar, cfg_cap} = cfg_data;
 
   ero_rx_buf_merge_fifo #(
       .KEY_W  (CONN_A_W),
@@ -271,7 +265,6 @@ module ero_rx_buf_admit
         event_out.enable = cfg_enable;
         event_out.guar = cfg_guar;
         event_out.cap = cfg_cap;
-        event_out.adopt = cfg_adopt;
       end
       EV_CHUNK: begin
         event_out.conn = chunk_conn;
@@ -313,7 +306,6 @@ module ero_rx_buf_admit
   assign o_event_enable = event_out.enable;
   assign o_event_guar = event_out.guar;
   assign o_event_cap = event_out.cap;
-  assign o_event_adopt = event_out.adopt;
   assign o_cfg_ready = cfg_push_ready;
 
   logic unused_queue_status;

@@ -101,7 +101,6 @@ module ero_rx_buf_credit
     logic                enable;
     logic [CREDIT_W-1:0] guar;
     logic [CREDIT_W-1:0] cap;
-    logic                adopt;     // the grant kept at the close still waits on rxcr
   } event_t;
 
   // Part one of the update, everything that does not depend on the pool
@@ -180,9 +179,6 @@ module ero_rx_buf_credit
   logic admit_enable;
   logic [CREDIT_W-1:0] admit_guar;
   logic [CREDIT_W-1:0] admit_cap;
-  logic admit_adopt;
-  logic cfg_adopt;
-  logic [RES_W-1:0] kept_bytes;
   event_t s0_event;
   event_t s1_event;
   event_t s2_event;
@@ -264,7 +260,6 @@ module ero_rx_buf_credit
       .i_init_valid          (i_init_valid),
       .i_cfg_valid           (i_cfg_valid),
       .i_cfg                 (i_cfg),
-      .i_cfg_adopt           (cfg_adopt),
       .o_cfg_ready           (cfg_push_ready),
       .i_chunk_event_valid   (i_chunk_event_valid),
       .i_chunk_event_conn    (i_chunk_event_conn),
@@ -300,8 +295,7 @@ module ero_rx_buf_credit
       .o_event_flush         (admit_flush),
       .o_event_enable        (admit_enable),
       .o_event_guar          (admit_guar),
-      .o_event_cap           (admit_cap),
-      .o_event_adopt         (admit_adopt)
+      .o_event_cap           (admit_cap)
   );
 
   always_comb begin
@@ -319,7 +313,6 @@ module ero_rx_buf_credit
     s0_event.enable = admit_enable;
     s0_event.guar = admit_guar;
     s0_event.cap = admit_cap;
-    s0_event.adopt = admit_adopt;
   end
 
 
@@ -376,23 +369,15 @@ module ero_rx_buf_credit
     s2_part.outstanding = outstanding_left;
     s2_part.reserved = state.reserved - s2_event.freed - s2_event.retired;
 
-    // The close flag retires what was granted and will never arrive, except a grant offered on
-    // rxcr, which stays outstanding until the next configuration write of the connection.
+    // The close flag retires what was granted and will never arrive. A grant still offered on
+    // rxcr belongs to the life the close ends, so its bytes are retired here as well.
     if (s2_event.close) begin
       s2_part.reserved = state.reserved - s2_event.freed - s2_event.retired - outstanding_left -
-          s2_event.released + kept_bytes;
-      s2_part.retired = s2_event.retired + outstanding_left - kept_bytes;
+          s2_event.released;
+      s2_part.retired = s2_event.retired + outstanding_left;
       s2_part.freed = s2_event.freed + s2_event.released;
-      s2_part.outstanding = kept_bytes;
-      s2_part.closed = 1'b1;
-    end
-
-    // A kept grant that has left by the next configuration write went to the closed connection
-    // and is retired. One still waiting counts as granted to the new life.
-    if (s2_event.kind == EV_CFG && state.closed && !s2_event.adopt) begin
-      s2_part.reserved = state.reserved - state.outstanding;
-      s2_part.retired = state.outstanding;
       s2_part.outstanding = '0;
+      s2_part.closed = 1'b1;
     end
 
     s2_part.enable = state.enable;
@@ -588,11 +573,10 @@ module ero_rx_buf_credit
     s5_debt_old = s5_part.old_state.enable && !s5_part.old_state.closed &&
         !s5_part.old_state.fenced && s5_part.old_state.share < s5_part.old_state.guar;
     s5_debt_new = s5_part.enable && !s5_part.closed && !s5_part.fenced && s5_share < s5_part.guar;
-    // A closed connection counts as arrived, because its kept grant brings no byte.
-    s5_all_arrived_old = s5_part.old_state.closed || s5_part.old_state.outstanding == '0;
+    s5_all_arrived_old = s5_part.old_state.outstanding == '0;
     // Nothing outstanding and no new grant, told without waiting for the sums
-    s5_all_arrived_new = s5_part.closed || (s5_part.outstanding == '0 &&
-        (!s5_part.may_grant || (s5_got == '0 && s5_part.base == s5_part.reserved)));
+    s5_all_arrived_new = s5_part.outstanding == '0 &&
+        (!s5_part.may_grant || (s5_got == '0 && s5_part.base == s5_part.reserved));
   end
 
   always_comb begin
@@ -722,9 +706,6 @@ module ero_rx_buf_credit
       .i_bytes     (grant_bytes),
       .i_drop_valid(s2_event.valid && s2_event.close),
       .i_drop_conn (s2_event.conn),
-      .o_kept_bytes(kept_bytes),
-      .i_wait_conn (i_cfg.conn[CONN_A_W-1:0]),
-      .o_wait_hit  (cfg_adopt),
       .o_rxcr_valid(o_rxcr_valid),
       .i_rxcr_ready(i_rxcr_ready),
       .o_rxcr      (o_rxcr),
@@ -795,7 +776,11 @@ module ero_rx_buf_credit
 
   a_all_arrived_shortcut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s5_part.valid |-> s5_all_arrived_new == (s5_state.closed || s5_state.outstanding == '0));
+      s5_part.valid |-> s5_all_arrived_new == (s5_state.outstanding == '0));
+
+  a_closed_owes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_part.valid && s5_part.closed |-> s5_state.outstanding == '0);
 
   a_arrivals_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -804,12 +789,7 @@ module ero_rx_buf_credit
   a_frees_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_event.valid |-> s2_state.reserved >= s2_event.freed + s2_event.retired +
-      (s2_event.close ? s2_state.outstanding - s2_event.arrived - kept_bytes +
-                        s2_event.released : '0));
-
-  a_kept_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_event.valid && s2_event.close |-> kept_bytes <= s2_state.outstanding - s2_event.arrived);
+      (s2_event.close ? s2_state.outstanding - s2_event.arrived + s2_event.released : '0));
 
   a_cap_fits_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -834,8 +814,8 @@ module ero_rx_buf_credit
   a_msg_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_push_ready);
 
-  // Once its lists are flushed and its close has arrived, a connection holds no credit but a
-  // kept grant, which its next enable finds.
+  // Once its lists are flushed and its close has arrived, a connection holds no credit, so a new
+  // life never starts with bytes of the last one.
   logic [CONNS-1:0] flushed_r;
 
   always_ff @(posedge i_clk) begin
@@ -854,7 +834,31 @@ module ero_rx_buf_credit
   a_flushed_and_closed_hold_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_event.valid && s2_part.need_reset && flushed_r[s2_event.conn] && s2_state.closed |->
-      s2_state.reserved == s2_state.outstanding);
+      s2_state.reserved == '0);
+
+  a_new_life_owes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_event.valid && s2_part.need_reset && s2_state.closed |-> s2_state.outstanding == '0);
+
+  // A disable is written only while no grant of the connection waits on rxcr, and after the
+  // close has dropped its queued grants, so none leaves until the next enable.
+  logic [CONNS-1:0] cfg_enabled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_enabled_r <= '0;
+    end else if (i_cfg_valid) begin
+      cfg_enabled_r[i_cfg.conn[CONN_A_W-1:0]] <= i_cfg.mode.enable;
+    end
+  end
+
+  a_disable_meets_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg_valid && !i_cfg.mode.enable |-> !(o_rxcr_valid && o_rxcr.conn == i_cfg.conn));
+
+  a_no_grant_while_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rxcr_valid |-> cfg_enabled_r[o_rxcr.conn[CONN_A_W-1:0]]);
 
   a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,14 +15,9 @@ module ero_rx_buf_grants
     input logic [CONN_A_W-1:0] i_conn,
     input logic [   RES_W-1:0] i_bytes,
 
-    // Close of a connection: its grant on rxcr is kept and the others are dropped
-    input  logic                i_drop_valid,
-    input  logic [CONN_A_W-1:0] i_drop_conn,
-    output logic [   RES_W-1:0] o_kept_bytes,
-
-    // A configuration write: whether the connection's kept grant still waits
-    input  logic [CONN_A_W-1:0] i_wait_conn,
-    output logic                o_wait_hit,
+    // Close of a connection: its grant on rxcr stays and the others are dropped
+    input logic                i_drop_valid,
+    input logic [CONN_A_W-1:0] i_drop_conn,
 
     output logic    o_rxcr_valid,
     input  logic    i_rxcr_ready,
@@ -48,7 +43,6 @@ module ero_rx_buf_grants
   logic [CREDIT_W-1:0] newest_bytes_r;
   logic newest_dead;
   logic head_dead;
-  logic head_kept;  // the head is offered on rxcr and stays through the drop
   logic [CREDIT_W-1:0] merged;
   logic merge;
   logic push;
@@ -70,26 +64,19 @@ module ero_rx_buf_grants
   end
 
   // DROP AT CLOSE
-  // The close retires every byte granted and not yet arrived, except a grant offered on rxcr,
-  // which can't be withdrawn and is reported as kept. The other grants of the connection are
-  // dropped and leave without rxcr.
+  // The connection's queued grants leave without rxcr. The grant offered on rxcr can't be
+  // withdrawn, so the head is never marked. The engine has retired its bytes with the rest.
   assign tail = (next_r == '0) ? LAST : next_r - 1'b1;
   assign head_dead = dead_r[head_r];
-  // A head taken in the drop cycle is kept as well, which keeps rxcr ready off the engine's
-  // sums. The next configuration write then finds it gone and retires it.
-  assign head_kept = count_r != '0 && !dead_r[head_r] && conn_r[head_r] == i_drop_conn;
-  // A merge needs two entries, so the newest entry is never the kept head.
+  // A merge needs two entries, so the newest entry is never the offered head.
   assign newest_dead = dead_r[tail] || (i_drop_valid && newest_conn_r == i_drop_conn);
-  assign o_kept_bytes = head_kept ? RES_W'(bytes_r[head_r]) : '0;
-  assign o_wait_hit = count_r != '0 && !dead_r[head_r] && conn_r[head_r] == i_wait_conn;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dead_r <= '0;
     end else begin
       for (int slot = 0; slot < DEPTH; slot++) begin
-        if (i_drop_valid && conn_r[slot] == i_drop_conn &&
-            !(INDEX_W'(slot) == head_r && head_kept)) begin
+        if (i_drop_valid && conn_r[slot] == i_drop_conn && INDEX_W'(slot) != head_r) begin
           dead_r[slot] <= 1'b1;
         end
       end

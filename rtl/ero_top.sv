@@ -732,6 +732,9 @@ module ero_top
       .i_fence_ack(fence_ack),
       .i_close_valid(close_valid),
       .i_close_conn(close_conn),
+      .i_rxcr_valid(o_rxcr_valid),
+      .i_rxcr_ready(i_rxcr_ready),
+      .i_rxcr_conn(o_rxcr_data.conn),
       .i_units_init_done(ingress_init_done && parse_init_done && rxbuf_init_done &&
                          place_init_done && intake_init_done && sched_init_done &&
                          build_init_done),
@@ -768,6 +771,11 @@ module ero_top
       o_rxcr_valid && !i_rxcr_ready |=> o_rxcr_valid && $stable(
       o_rxcr_data
   ));
+
+  // The register block refuses a disable while a grant of the connection waits on rxcr.
+  a_disable_meets_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_valid && !cfg.mode.enable |-> !(o_rxcr_valid && o_rxcr_data.conn == cfg.conn));
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -113,6 +113,7 @@
 #define ERO_REASON_DISABLE          6u /* disable before FENCED and CLOSED, or while REPORTED */
 #define ERO_REASON_MAXH2C           7u /* MODE_MAXH2C below 4,096 or not a multiple of 4 */
 #define ERO_REASON_FENCED           8u /* ENABLE kept on an enabled connection with a fence */
+#define ERO_REASON_GRANT_WAIT       9u /* disable while a grant of the connection waits on rxcr */
 
 /* SHARED BUFFER */
 #define ERO_GUAR_FREE_MASK          0x000FFFFFu

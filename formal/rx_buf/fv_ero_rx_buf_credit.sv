@@ -15,13 +15,13 @@ module fv_ero_rx_buf_credit
 
     input logic       i_chunk_valid,
     input logic [1:0] i_chunk_conn,
-    input logic [6:0] i_chunk_record,   // record bytes
+    input logic [6:0] i_chunk_record,    // record bytes
     input logic [6:0] i_chunk_freed,
     input logic [6:0] i_chunk_retired,
     input logic       i_chunk_close,
     input logic       i_chunk_fence,
     input logic [6:0] i_chunk_released,
-    input logic [5:0] i_chunk_drained,  // a list read to its end, freed with no byte arriving
+    input logic [5:0] i_chunk_drained,   // a list read to its end, freed with no byte arriving
 
     input logic       i_drain_valid,
     input logic [1:0] i_drain_conn,
@@ -260,7 +260,8 @@ module fv_ero_rx_buf_credit
     // cells or more, G and K locked while enabled, the sum of G within the buffer, and a disable
     // only once the fence has flushed the lists. An enable comes once the close and every event
     // of the connection's previous life have been applied, and that life then holds no record
-    // byte. A grant of it may still wait on rxcr.
+    // byte. A disable may also meet a grant of it still waiting on rxcr, which the register
+    // block refuses, so the proofs cover that case too.
     if (cfg_valid) begin
       assume (cfg_age >= 3'(CFG_GAP - 1));
       assume (guar_cells >= 5'd2 && guar_cells <= 5'(TOTAL / CELL_BYTES));
@@ -345,6 +346,10 @@ module fv_ero_rx_buf_credit
       // Flushed and closed after credit was taken, so the close retired it
       cover (idle && dut.u_credit_check.flushed[0] && dut.u_credit_check.closed[0] &&
              dut.u_credit_check.granted[0] != '0);
+      // A grant offered on rxcr at the close leaves after it
+      cover (dut.u_credit_check.kept_left[0] && dut.u_credit_check.kept[0] != '0);
+      // Disabled after the close with no grant on rxcr
+      cover (dut.u_credit_check.shut[0]);
     end
   end
 `endif

@@ -40,9 +40,8 @@ bind ero_rx_buf_credit fv_ero_rx_buf_credit_check #(
     .i_grant_valid(s5_part.valid && grant_bytes != '0),
     .i_grant_conn(s5_part.conn),
     .i_pool(pool_r),
-    .i_kept_valid(s2_event.valid && s2_event.close),
-    .i_kept_conn(s2_event.conn),
-    .i_kept_bytes(kept_bytes),
+    .i_close_valid(s2_event.valid && s2_event.close),
+    .i_close_conn(s2_event.conn),
     .i_settled             (!u_admit.cfg_valid && !u_admit.chunk_valid && !u_admit.drain_valid &&
                             !admit_valid && busy_valid == '0 && !s5_part.valid),
     .i_idle                (!u_admit.cfg_valid && !u_admit.chunk_valid && !u_admit.drain_valid &&

@@ -44,9 +44,8 @@ module fv_ero_rx_buf_credit_check
     input logic                       i_grant_valid,     // a grant enters the rxcr queue
     input logic        [CONN_A_W-1:0] i_grant_conn,
     input logic signed [   RES_W+1:0] i_pool,
-    input logic                       i_kept_valid,      // a close reaches the engine's S2
-    input logic        [CONN_A_W-1:0] i_kept_conn,
-    input logic        [   RES_W-1:0] i_kept_bytes,      // grant on rxcr the close keeps
+    input logic                       i_close_valid,     // a close reaches the engine's S2
+    input logic        [CONN_A_W-1:0] i_close_conn,
     input logic                       i_settled,         // no event in flight
     input logic                       i_idle             // no event or grant in flight
 );
@@ -59,9 +58,8 @@ module fv_ero_rx_buf_credit_check
   // PORT GHOSTS
   // Counted per connection from its enable: credit taken on rxcr, bytes arrived, bytes freed
   // (freed at once, drained list ends, released tail bytes and drained cells) and bytes retired.
-  // A grant offered on rxcr when the close reaches the engine is kept: it stays reserved until
-  // the next configuration write, which retires it if it has left and otherwise counts it
-  // towards the new life.
+  // A grant offered on rxcr when the close reaches the engine is kept: it may still leave, but
+  // it belongs to the closed life and the close retires its bytes.
   ghost_t [CONNS-1:0] granted;
   ghost_t [CONNS-1:0] arrived;
   ghost_t [CONNS-1:0] freed;
@@ -76,6 +74,7 @@ module fv_ero_rx_buf_credit_check
   ghost_t [CONNS-1:0] kept;
   logic [CONNS-1:0] kept_left;  // the kept grant has been taken on rxcr
   logic [CONNS-1:0] after_close;  // the close has reached S2, up to the next enable
+  logic [CONNS-1:0] shut;  // disabled after the close with no grant on rxcr, up to the enable
 
   // ENGINE STATE
   // The engine's reservation, share and flags as its last stage wrote them
@@ -115,6 +114,7 @@ module fv_ero_rx_buf_credit_check
       alloc_total <= '0;
       kept_left <= '0;
       after_close <= '0;
+      shut <= '0;
       for (int conn = 0; conn < CONNS; conn++) begin
         granted[conn] <= '0;
         arrived[conn] <= '0;
@@ -135,32 +135,34 @@ module fv_ero_rx_buf_credit_check
         ghost_t freed_next;
         ghost_t retired_next;
         ghost_t kept_now;
-        logic kept_left_now;
+        logic   kept_left_now;
         granted_next = granted[conn];
         arrived_next = arrived[conn];
         freed_next   = freed[conn];
         retired_next = retired[conn];
 
-        // Configuration
+        // Configuration. A disable is clean when the close reached S2 before it and no grant of
+        // the connection is on rxcr, as the register block ensures.
         if (i_cfg_valid && int'(i_cfg.conn) == conn) begin
           enabled[conn] <= i_cfg.mode.enable;
           guar[conn] <= i_cfg.mode.guar;
           cap[conn] <= i_cfg.mode.cap;
+          shut[conn] <= !i_cfg.mode.enable && after_close[conn] &&
+              !(o_rxcr_valid && int'(o_rxcr.conn) == conn);
         end
-        // Kept grants. A configuration write samples whether the kept grant still waits, in the
-        // cycle it is taken, and is applied after a close that reaches S2 in that cycle.
+        // Kept grants, the grant offered on rxcr in the cycle the close reaches S2
         kept_now = kept[conn];
         kept_left_now = kept_left[conn];
-        if (i_kept_valid && int'(i_kept_conn) == conn) begin
-          kept_now = ghost_t'(i_kept_bytes);
+        if (i_close_valid && int'(i_close_conn) == conn) begin
+          kept_now = (o_rxcr_valid && int'(o_rxcr.conn) == conn) ? ghost_t'(o_rxcr.bytes) : '0;
           kept_left_now = 1'b0;
           after_close[conn] <= 1'b1;
         end
-        if (i_cfg_valid && int'(i_cfg.conn) == conn && (cfg_enabling[conn] || kept_left_now)) begin
+        if (cfg_enabling[conn]) begin
           kept_now = '0;
         end
         if (o_rxcr_valid && i_rxcr_ready && int'(o_rxcr.conn) == conn &&
-            (after_close[conn] || (i_kept_valid && int'(i_kept_conn) == conn))) begin
+            (after_close[conn] || (i_close_valid && int'(i_close_conn) == conn))) begin
           kept_left_now = 1'b1;
         end
         kept[conn] <= kept_now;
@@ -253,8 +255,7 @@ module fv_ero_rx_buf_credit_check
   for (genvar conn = 0; conn < CONNS; conn++) begin : g_conn
     ghost_t owed;  // granted minus freed and retired, with the close retiring what never came
 
-    assign owed = (closed[conn] ? arrived[conn] + kept[conn] : granted[conn]) - freed[conn] -
-        retired[conn];
+    assign owed = (closed[conn] ? arrived[conn] : granted[conn]) - freed[conn] - retired[conn];
 
     // Conservation, judged when nothing of any connection is in flight
     a_conservation :
@@ -289,19 +290,23 @@ module fv_ero_rx_buf_credit_check
         o_rxcr.conn == CONN_ID_W'(conn)));
 
     // After the flush and the close, a connection whose bytes have all been freed or discarded
-    // holds nothing.
+    // holds nothing, even while its kept grant waits on rxcr.
     a_empty_after_fence_and_close :
     assert property (@(posedge i_clk)
-        !started || !i_rst_n || !i_idle || !(flushed[conn] && closed[conn]) ||
-        arrived[conn] != freed[conn] + retired[conn] || wide_t'(reserved[conn]) == wide_t'(kept[conn]));
+        !started || !i_rst_n || !i_settled || !(flushed[conn] && closed[conn]) ||
+        arrived[conn] != freed[conn] + retired[conn] || reserved[conn] == '0);
 
-    // The grant a close keeps is the one offered on rxcr at that moment (taken in that cycle or
-    // later), and after the close no other grant of the connection leaves.
-    a_kept_is_offered :
+    // A new life starts with no byte of the last one reserved but its unread records.
+    a_kept_is_retired :
     assert property (@(posedge i_clk)
-        !started || !i_rst_n || !(i_kept_valid && int'(i_kept_conn) == conn) ||
-        i_kept_bytes == '0 || (o_rxcr_valid && int'(o_rxcr.conn) == conn &&
-                               RES_W'(o_rxcr.bytes) == i_kept_bytes));
+        !started || !i_rst_n || !cfg_enabling[conn] || !closed[conn] || !i_settled ||
+        wide_t'(reserved[conn]) == wide_t'(arrived[conn] - freed[conn] - retired[conn]));
+
+    // After the close only the grant offered at that moment may leave, and after a clean disable
+    // none is offered until the next enable.
+    a_none_while_shut :
+    assert property (@(posedge i_clk)
+        !started || !i_rst_n || !shut[conn] || !(o_rxcr_valid && int'(o_rxcr.conn) == conn));
 
     a_only_kept_after_close :
     assert property (@(posedge i_clk)

@@ -49,6 +49,10 @@ module fv_ero_ctl_bus
     input  logic                        i_close_valid,
     input  logic       [ CONN_ID_W-1:0] i_close_conn,
 
+    input logic                 i_rxcr_valid,
+    input logic                 i_rxcr_ready,
+    input logic [CONN_ID_W-1:0] i_rxcr_conn,
+
     input  logic i_units_init_done,
     output logic o_init_done,
     output logic o_irq
@@ -104,6 +108,9 @@ module fv_ero_ctl_bus
       .i_fence_ack      (i_fence_ack),
       .i_close_valid    (i_close_valid),
       .i_close_conn     (i_close_conn),
+      .i_rxcr_valid     (i_rxcr_valid),
+      .i_rxcr_ready     (i_rxcr_ready),
+      .i_rxcr_conn      (i_rxcr_conn),
       .i_units_init_done(i_units_init_done),
       .o_init_done      (o_init_done),
       .o_irq            (o_irq)
