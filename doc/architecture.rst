@@ -229,8 +229,8 @@ request does not wait for them, and the end of a data read is paired with its
 flag and position after the read. The drain reports every such read that ends
 inside a cell (connection, list, cell, offset and end position) to the write
 side, which runs the report through its pipeline like a chunk without bytes. A
-report takes a cycle without a chunk, and goes ahead of chunks and list resets
-once four reports wait or the oldest has waited 15 cycles. If the cell is
+report takes a cycle without a chunk, and goes ahead of chunks once four
+reports wait or the oldest has waited 15 cycles. If the cell is
 still the list's tail, its fill equals the offset and the list's stream
 position equals the end position, the list is empty: its fill is set to zero,
 the offset's bytes are freed in a credit event, and the answer to the drain
@@ -251,7 +251,13 @@ one cycle after the bank read of its last cell was granted, so the next chunk
 can't rewrite the cell ahead of that read. A close or fence marker chunk sets
 a stop bit in the tail word as it leaves the fill stage. A report behind it
 finds the bit through the same forwarding as the fill and rewinds nothing, and
-the close releases the fill left by a report ahead of it. Without the rewind a
+the close releases the fill left by a report ahead of it. A list reset waits
+until every report that was queued when it arrived has left, and those reports
+go ahead of chunks meanwhile, so a report of the previous life is decided
+before the reset clears the stop bit and the fill. A report that arrives after
+the reset finds the fill at zero, and it could match again only after the
+list's stream position, which the reset keeps, has wrapped (2 MiB). Without
+the rewind a
 connection whose G is one header long could hold G in two partly filled tail
 cells whose bytes were read, and no byte could arrive to fill them.
 

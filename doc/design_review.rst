@@ -504,25 +504,37 @@ without the rewind.
      - A report enters the write pipeline right behind C's close and frees
        the tail bytes the close already released.
      - high
-     - None needed. The close and the marker set a stop bit in the tail word
-       as they leave the fill stage, and the report, decided in the fill
-       stage, sees it through the forwarding of that word.
-     - none
+     - None needed for the close. The close and the marker set a stop bit in
+       the tail word as they leave the fill stage, and the report, decided in
+       the fill stage, sees it through the forwarding of that word. The list
+       reset of the next enable waits until every report queued when it
+       arrived has left, so it can't clear the bit ahead of such a report. A
+       report that arrives after the reset finds the fill at zero.
+     - rx_buf_write unit test (a report queued ahead of a list reset, and one
+       behind it)
    * - R5-04
      - While another connection sends a chunk every cycle, a report waits
        without bound, and so does a fence flush behind it.
      - medium
      - None needed. The oldest report goes ahead of chunks after 15 cycles,
-       and every report once four wait.
-     - none
+       and every report once four wait. The input queue absorbs the cycle
+       that such a report takes.
+     - rx_buf_write unit test (a report under back-to-back chunks of other
+       connections, in a run shorter and one longer than 15 cycles)
    * - R5-05
      - Reports take write-side cycles from chunks, estimated at up to 4% of
        the rx rate at full load.
      - medium
-     - None. rx_rate_full moved from 0.5779 to 0.5757 beats a cycle, and
-       rx_resp_rate_full from 0.777 to 0.983 responses a cycle, because
-       credit is no longer held in drained tail cells.
-     - top tests rx_rate_full, rx_resp_rate_full (figures)
+     - None. The reports' cycles cost no measured rate. With reports kept to
+       cycles without a chunk, rx_rate_full gave the same 16,744 beats in
+       29,086 cycles (seed 1). The rate moved from 0.5779 to 0.5757 beats a
+       cycle with the credit that the rewind frees. It gave 0.5777 when the
+       rewind freed no bytes, and the run with the rewind has 8,602 grants and
+       5,401 segments against 8,191 and 5,263 without it. rx_resp_rate_full
+       moved from 0.777 to 0.983 responses a cycle, because credit is no
+       longer held in drained tail cells.
+     - top tests rx_rate_full, rx_resp_rate_full (figures), both run on the
+       release RTL and on copies changed as stated
    * - R5-06
      - The TCP engine can't tell when the next mode commit samples the kept
        grant, so a grant that leaves around the enable may be counted in two

@@ -86,6 +86,8 @@ module ero_rx_buf_write
   localparam int DRAINED_DEPTH = 8;
   localparam int DRAINED_URGENT = 4;  // queued ends that go ahead of chunks
   localparam int DRAINED_PATIENCE = 15;  // cycles the oldest end waits before it goes ahead
+  localparam int DRAINED_COUNT_W = $clog2(DRAINED_DEPTH + 1);
+  localparam int DRAINED_WAIT_W = $clog2(DRAINED_PATIENCE + 1);
 
   typedef struct packed {
     logic [CELL_W-1:0] cell_id;   // tail cell
@@ -208,7 +210,7 @@ module ero_rx_buf_write
   logic [FILL_W-1:0] drained_offset;
   logic [POS_W-1:0] drained_position;
   logic drained_push_ready;
-  logic [$clog2(DRAINED_DEPTH+1)-1:0] drained_count;
+  logic [DRAINED_COUNT_W-1:0] drained_count;
   logic drained_empty;
   logic drained_full;
 
@@ -236,38 +238,55 @@ module ero_rx_buf_write
 
   // A list reset goes ahead of any waiting chunk. It is queued before the enable grant is made, so
   // no chunk of the new connection can pass it. A drained end takes a cycle without a chunk, or
-  // goes first once half its queue is used. A chunk that finds the input queue empty goes
-  // straight to S0 and saves the queue's cycle.
+  // goes first once half its queue is used or the oldest has waited DRAINED_PATIENCE cycles. A
+  // chunk that finds the input queue empty goes straight to S0 and saves the queue's cycle.
   logic reset_take;
   logic chunk_waiting;
   logic s0_valid;
   rxb_chunk_t s0_chunk;
 
   assign advance = !s4_stall;
-  assign reset_take = advance && i_reset_valid && !i_init_valid && !(drained_valid && drained_urgent);
   assign chunk_waiting = input_valid || (i_chunk_valid && o_chunk_ready);
-  // The oldest end also goes first once it has waited DRAINED_PATIENCE cycles, and an urgent end
-  // goes ahead of a list reset too. An end that meets the list reset of a later enable finds the
-  // fill at zero, and the bound lets it pass before a byte of the new life can arrive.
-  logic [$clog2(DRAINED_PATIENCE+1)-1:0] drained_wait_r;
+
+  logic [DRAINED_WAIT_W-1:0] drained_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drained_wait_r <= '0;
     end else if (!drained_valid || drained_take) begin
       drained_wait_r <= '0;
-    end else if (drained_wait_r != ($clog2(DRAINED_PATIENCE + 1))'(DRAINED_PATIENCE)) begin
+    end else if (drained_wait_r != DRAINED_WAIT_W'(DRAINED_PATIENCE)) begin
       drained_wait_r <= drained_wait_r + 1'b1;
     end
   end
 
-  assign drained_urgent = drained_count >= ($clog2(
-      DRAINED_DEPTH + 1
-  ))'(DRAINED_URGENT) || drained_wait_r == ($clog2(
-      DRAINED_PATIENCE + 1
-  ))'(DRAINED_PATIENCE);
-  assign drained_take = advance && drained_valid && !i_init_valid &&
-      (drained_urgent || (!i_reset_valid && !chunk_waiting));
+  assign drained_urgent = drained_count >= DRAINED_COUNT_W'(DRAINED_URGENT) ||
+      drained_wait_r == DRAINED_WAIT_W'(DRAINED_PATIENCE);
+
+  // RESET ORDER
+  // A list reset waits until every end that was queued when it arrived has left, and those ends
+  // go ahead of chunks meanwhile. An end of the previous life is thus decided before the reset
+  // clears the stop bit. An end that arrives after the reset finds the fill at zero, and could
+  // match again only after the list's stream position has wrapped.
+  logic reset_seen_r;
+  logic [DRAINED_COUNT_W-1:0] reset_ahead_r;
+  logic [DRAINED_COUNT_W-1:0] reset_ahead;
+
+  assign reset_ahead = reset_seen_r ? reset_ahead_r : drained_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen_r  <= 1'b0;
+      reset_ahead_r <= '0;
+    end else begin
+      reset_seen_r  <= i_reset_valid && !reset_take;
+      reset_ahead_r <= reset_ahead - DRAINED_COUNT_W'(drained_take);
+    end
+  end
+
+  assign reset_take = advance && i_reset_valid && !i_init_valid && reset_ahead == '0;
+  assign drained_take = advance && drained_valid && !i_init_valid && !reset_take &&
+      (drained_urgent || i_reset_valid || !chunk_waiting);
   assign input_pop = advance && input_valid && !i_init_valid && !i_reset_valid && !drained_take;
   assign direct_take = advance && !input_valid && !i_init_valid && !i_reset_valid &&
       !drained_take && i_chunk_valid && o_chunk_ready;
@@ -682,6 +701,17 @@ module ero_rx_buf_write
   // The drain has room for every answer, because it sends no more ends than its queue holds.
   a_drained_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drained_valid |-> drained_push_ready);
+
+  a_reset_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reset_valid && !o_reset_ready |=> i_reset_valid && $stable(
+      i_reset_conn
+  ));
+
+  // The ends counted ahead of a waiting list reset are still queued.
+  a_reset_ahead_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reset_valid |-> reset_ahead <= drained_count);
 
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -11,7 +11,8 @@ module tb_ero_rx_buf_write;
   localparam int RES_W = CREDIT_W + 1;
   localparam int FILL_W = $clog2(CELL_BYTES);
   localparam int CONN = 2;  // its data list starts in cell 2 * CONN
-  localparam int WATCHDOG_CYCLES = 2000;
+  localparam int PATIENCE = 15;  // cycles a report waits before it goes ahead of chunks
+  localparam int WATCHDOG_CYCLES = 4000;
 
   // CLOCK, RESET AND DUT
   logic clk;
@@ -50,6 +51,8 @@ module tb_ero_rx_buf_write;
   logic event_close;
   logic event_fence;
   logic [RES_W-1:0] event_released;
+  logic reset_valid;
+  logic [CONN_A_W-1:0] reset_conn;
   logic reset_ready;
   logic head_reset_valid;
   logic [CONN_A_W-1:0] head_reset_conn;
@@ -113,8 +116,8 @@ module tb_ero_rx_buf_write;
       .o_event_fence         (event_fence),
       .o_event_released      (event_released),
       .i_event_room          (1'b1),
-      .i_reset_valid         (1'b0),
-      .i_reset_conn          ('0),
+      .i_reset_valid         (reset_valid),
+      .i_reset_conn          (reset_conn),
       .o_reset_ready         (reset_ready),
       .o_head_reset_valid    (head_reset_valid),
       .o_head_reset_conn     (head_reset_conn),
@@ -147,22 +150,27 @@ module tb_ero_rx_buf_write;
   end
 
   // CHUNKS AND REPORTS
-  // Inputs change on the falling edge. Queued chunks follow each other in consecutive cycles.
+  // Inputs change on the falling edge. Queued chunks follow each other in consecutive cycles, and
+  // a chunk counts as taken by the ready seen at the rising edge.
   rxb_chunk_t chunks[$];
   int reports_sent;
+
+  logic chunk_taken;
+
+  always @(posedge clk) chunk_taken <= chunk_valid && chunk_ready;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       chunk_valid <= 1'b0;
-    end else if (!chunk_valid || chunk_ready) begin
+    end else if (!chunk_valid || chunk_taken) begin
       chunk_valid <= chunks.size() != 0;
       if (chunks.size() != 0) chunk <= chunks.pop_front();
     end
   end
 
-  function automatic rxb_chunk_t data_chunk(int nbytes, bit seg_end);
+  function automatic rxb_chunk_t data_chunk(int nbytes, bit seg_end, int conn = CONN);
     rxb_chunk_t value = '0;
-    value.conn = CONN_ID_W'(CONN);
+    value.conn = CONN_ID_W'(conn);
     value.list = LIST_DATA;
     value.nbytes = NBYTES_W'(nbytes);
     value.seg_end = seg_end;
@@ -182,6 +190,41 @@ module tb_ero_rx_buf_write;
     drained_valid <= 1'b0;
   endtask
 
+  // Chunks of the other connections, back to back, none of which fills a cell
+  task automatic queue_others(int count);
+    int others[3] = '{0, 1, 3};
+    for (int index = 0; index < count; index++) begin
+      chunks.push_back(data_chunk(1, 1'b0, others[index%3]));
+    end
+  endtask
+
+  // LIST RESET
+  // The sequence asks for a reset of CONN, which is raised on the next falling edge and held
+  // until it is taken.
+  int   resets_asked;
+  int   resets_raised;
+  logic reset_taken;
+
+  always @(posedge clk) reset_taken <= reset_valid && reset_ready;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      reset_valid   <= 1'b0;
+      resets_raised <= 0;
+    end else if (reset_valid && reset_taken) begin
+      reset_valid <= 1'b0;
+    end else if (!reset_valid && resets_raised < resets_asked) begin
+      reset_valid <= 1'b1;
+      reset_conn <= CONN_A_W'(CONN);
+      resets_raised <= resets_raised + 1;
+    end
+  end
+
+  task automatic raise_reset();
+    @(negedge clk);
+    resets_asked++;
+  endtask
+
   // ANSWERS
   int answers;
   int answers_done;
@@ -189,11 +232,22 @@ module tb_ero_rx_buf_write;
   longint arrived;
   int errors;
 
+  longint answer_time;
+  longint head_reset_time;
+  longint last_take_time;
+  int stopped_cycles;
+
   always @(posedge clk) begin
     if (rst_n && rewind_valid) begin
       answers++;
       if (rewind_done) answers_done++;
+      answer_time = longint'($time);
     end
+    if (rst_n && head_reset_valid && int'(head_reset_conn) == CONN) begin
+      head_reset_time = longint'($time);
+    end
+    if (rst_n && chunk_valid && chunk_ready) last_take_time = longint'($time);
+    if (rst_n && chunk_valid && !chunk_ready) stopped_cycles++;
     if (rst_n && event_valid && int'(event_conn) == CONN) begin
       freed += longint'(event_freed);
       arrived += longint'(event_arrived);
@@ -234,6 +288,8 @@ module tb_ero_rx_buf_write;
     drained_cell = '0;
     drained_offset = '0;
     drained_position = '0;
+    resets_asked = 0;
+    stopped_cycles = 0;
     cycle = 0;
     errors = 0;
     repeat (4) @(negedge clk);
@@ -278,6 +334,78 @@ module tb_ero_rx_buf_write;
     wait_answers(2);
     repeat (4) @(posedge clk);
     expect_result("current report", 1, 40);
+
+    // A report under back-to-back chunks of other connections waits for the end of the run,
+    // which is shorter than the patience, and so takes none of the chunks' cycles.
+    chunks.push_back(data_chunk(40, 1'b1));
+    repeat (12) @(negedge clk);
+    queue_others(PATIENCE - 4);
+    repeat (2) @(negedge clk);
+    send_report(2 * CONN, 40, 208);
+    wait_answers(3);
+    repeat (4) @(posedge clk);
+    expect_result("report under chunks", 2, 80);
+    if (stopped_cycles != 0 || answer_time <= last_take_time) begin
+      $display("ERROR: report under chunks: %0d stopped cycles, answer at %0t, last chunk at %0t",
+               stopped_cycles, answer_time, last_take_time);
+      errors++;
+    end
+
+    // Under a longer run the report goes ahead once it has waited the patience, and the input
+    // queue absorbs the cycle it takes.
+    chunks.push_back(data_chunk(24, 1'b1));
+    repeat (12) @(negedge clk);
+    queue_others(3 * PATIENCE);
+    repeat (2) @(negedge clk);
+    send_report(2 * CONN, 24, 232);
+    wait_answers(4);
+    repeat (4) @(posedge clk);
+    expect_result("report under a long run", 3, 104);
+    if (stopped_cycles != 0 || answer_time >= last_take_time) begin
+      $display(
+          "ERROR: report under a long run: %0d stopped cycles, answer at %0t, last chunk at %0t",
+          stopped_cycles, answer_time, last_take_time);
+      errors++;
+    end
+    wait (chunks.size() == 0);
+    repeat (8) @(negedge clk);
+
+    // A list reset that arrives after a report waits for it, so the report still rewinds the
+    // list of the life it was read from.
+    chunks.push_back(data_chunk(16, 1'b1));
+    repeat (12) @(negedge clk);
+    queue_others(PATIENCE - 4);
+    repeat (2) @(negedge clk);
+    send_report(2 * CONN, 16, 248);
+    raise_reset();
+    wait_answers(5);
+    wait (!reset_valid);
+    repeat (6) @(posedge clk);
+    expect_result("report ahead of a reset", 4, 120);
+    if (head_reset_time <= answer_time) begin
+      $display("ERROR: list reset at %0t met the report answered at %0t", head_reset_time,
+               answer_time);
+      errors++;
+    end
+    wait (chunks.size() == 0);
+    repeat (8) @(negedge clk);
+
+    // A report that arrives after the reset finds the fill at zero and rewinds nothing
+    chunks.push_back(data_chunk(16, 1'b1));
+    repeat (12) @(negedge clk);
+    queue_others(PATIENCE - 4);
+    repeat (2) @(negedge clk);
+    raise_reset();
+    send_report(2 * CONN, 16, 264);
+    wait_answers(6);
+    wait (!reset_valid);
+    repeat (6) @(posedge clk);
+    expect_result("report behind a reset", 4, 120);
+    if (answer_time <= head_reset_time) begin
+      $display("ERROR: report answered at %0t passed the list reset at %0t", answer_time,
+               head_reset_time);
+      errors++;
+    end
 
     if (errors != 0) begin
       $display("FAIL tb_ero_rx_buf_write: %0d errors", errors);
