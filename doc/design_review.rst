@@ -555,12 +555,86 @@ without the rewind.
    * - R5-08
      - A grant joins the entry offered on rxcr and changes it while valid.
      - low
-     - None needed. A grant joins an entry only when the queue holds two, so
-       never the head.
+     - None needed. A grant joins only the queue's newest entry, when it is
+       of the same connection and the queue holds at least two, so never the
+       head.
      - rx_buf unit tests (rxcr stability assertion)
    * - R5-09
      - The idle bound of at least G fails while part of the enable grant is
        owed.
      - low
      - The interface states the bound once the enable grant is given in full.
+     - none
+
+Refused disable and list reset order
+------------------------------------
+
+The refused disable behind a waiting rxcr grant (REASON 9) and the list reset
+that waits for the drained-end reports queued before it were read by a
+reviewer who had no part in them, against the interface and the receive
+buffer and fencing sections of this document, without the RTL. The reviewer
+also worked, without finding a fault: a commit keeping ENABLE on a closed
+connection that is not fenced, a close while the enable's grant is partly
+given, two closes with rxcr held low, a close in the cycle the head grant is
+taken, a reset while a grant waits, long retries of the disable, GUAR_FREE and
+the sum rule across the disable, an enable right after a retried disable, a
+report that meets a close, flush, disable and enable of its connection, a
+report and a chunk of one list in one cycle, and a full answer queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 7 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-01
+     - C's grant of G leaves rxcr, the engine is reset, and C is enabled again
+       with the same G. The interface named only the disable's response as
+       the end of a life on rxcr, so a TCP engine that keeps its window across
+       the reset holds 2G.
+     - medium
+     - The interface says that a reset ends every connection's life on rxcr
+       and txcr.
+     - none (a rule for the TCP engine)
+   * - R6-02
+     - C's grant waits on rxcr when C's close arrives, and W waits for pool
+       bytes. The design grants W from C's retired bytes, while the interface
+       said that C still held the waiting grant.
+     - low
+     - The interface says that the bytes return when the close reaches the
+       buffer.
+     - top test kept_grant
+   * - R6-03
+     - The join rule as written let a grant join the head of the rxcr queue
+       when the head was the newest entry of its connection.
+     - low
+     - The text now says that a grant joins only the newest entry, which the
+       RTL already did.
+     - rx_buf unit tests (rxcr stability assertion)
+   * - R6-04
+     - 16 connections send back to back at one beat a cycle, so the write
+       side has no cycle without a chunk, while C (G 128, K 0) receives a
+       short capsule every 100 cycles. Each of C's reports is forced after 15
+       cycles and, once the queues before the buffer are full, costs one rx
+       beat.
+     - low
+     - None. It is listed as a known issue with its estimate (one beat for
+       each list read to its end inside a cell, while rx runs at one beat a
+       cycle).
+     - none
+   * - R6-05
+     - The fix column of R4-04 and the README still described the mode
+       commit that sampled the kept grant.
+     - low
+     - Both rewritten.
+     - none
+   * - R6-06
+     - rxcr ready is held low and the grant queue holds more than eight
+       entries. Close and drain events wait for room, so CLOSED and the fence
+       completion wait for rxcr.
+     - low
+     - None. The interface gives the fence's stop time with rxcr ready too.
      - none

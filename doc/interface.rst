@@ -500,10 +500,13 @@ then.
 
 Fences complete one at a time, in any order. One fence takes about
 1,100 + 2 x POOL_CAP cycles once its connection's write responses, extent
-fetches and payload reads have returned, with cap and tx ready, plus a cycle
-for every 64 bytes the connection holds in the receive buffer (up to nine
-while the buffer's drain is busy). A fence whose AXI transfers never return holds back the completion of
-every later fence, though their marks and the stop above are not delayed.
+fetches and payload reads have returned, with cap, tx and rxcr ready, plus a
+cycle for every 64 bytes the connection holds in the receive buffer (up to
+nine while the buffer's drain is busy). While rxcr is held low with more than
+eight grants waiting, the receive buffer takes no close or drained bytes, so
+a fence waits for rxcr. A fence whose AXI transfers never return holds back
+the completion of every later fence, though their marks and the stop above
+are not delayed.
 
 Data already placed before the fence opens stays placed, and no completion
 claims success for data that was not all placed. Credit granted and not yet

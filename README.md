@@ -145,12 +145,6 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
 - Fences complete one at a time, so a connection whose host never answers
   its writes or reads holds back the completion (not the stop) of every later
   fence (review case R4-01).
-- A grant kept on rxcr through a close counts toward the connection's next
-  life. When firmware lowers G while the connection is disabled and the grant
-  still waits, the new life holds more than its G + K, and GUAR_FREE counts
-  bytes as free that the grant still holds (review cases R5-01 and R5-06, unit
-  test rx_buf_kept_grant, listed). The mode commit would have to wait for, or
-  refuse, a waiting grant.
 - Parse's hold table keeps entries across a fence and a new enable, so a CQE
   of the new association can wait on other commands' data (R4-12). A CAP_SQE
   cut by a fence after its first fragment ends without a last fragment
