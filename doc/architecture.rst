@@ -422,6 +422,22 @@ against 6 for a data read (4 when the first cell is still held from the
 previous read). These figures were read once from the trace of the unit
 testbench (``rx_buf_small``, seed 1), and no test checks them.
 
+The drain is split into the modules below. ``ero_rx_buf_drain`` connects
+them, chooses the head RAM's read address (the flush, then a rewind, then the
+waiting request) and keeps the queue of cell read data in front of
+``ero_rx_buf_align``, which cuts the beats.
+
+======================  ==========================================================
+module                  contents
+======================  ==========================================================
+``ero_rx_buf_request``  control and data request queues, control lengths
+``ero_rx_buf_load``     waiting request, its start heads and the load decision
+``ero_rx_buf_walker``   cell walk, carried cell, cell frees and credit events
+``ero_rx_buf_heads``    head RAM, head write register with forwarding, list resets
+``ero_rx_buf_rewind``   drained ends sent to the write side and the rewinds
+``ero_rx_buf_flush``    fence flush
+======================  ==========================================================
+
 Capsule latency budget
 ----------------------
 

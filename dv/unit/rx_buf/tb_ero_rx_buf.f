@@ -12,6 +12,12 @@ rtl/ero_rx_buf_ready.sv
 rtl/ero_rx_buf_store.sv
 rtl/ero_rx_buf_write.sv
 rtl/ero_rx_buf_align.sv
+rtl/ero_rx_buf_request.sv
+rtl/ero_rx_buf_load.sv
+rtl/ero_rx_buf_walker.sv
+rtl/ero_rx_buf_heads.sv
+rtl/ero_rx_buf_rewind.sv
+rtl/ero_rx_buf_flush.sv
 rtl/ero_rx_buf_drain.sv
 rtl/ero_rx_buf.sv
 +incdir+dv/model
