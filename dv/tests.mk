@@ -76,7 +76,7 @@ TESTS += tx_build_fence_intake:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build.
 TESTS += tx_build_fence_intake_small:tb_ero_tx_build:dv/unit/tx_build/tb_ero_tx_build_small.f:1:+test=fence_intake
 
 # Receive targets, boundaries and connection switches, and the request pool under floods
-TESTS += top_rx_rate_full:tb_top:dv/tb/tb_top_full.f:1:+test=rx_rate
+TESTS += top_rx_rate_full:tb_top:dv/tb/tb_top_full.f:1:+test=rx_rate,+rx_rate_floor=0.5779
 TESTS += top_rx_resp_rate_full:tb_top:dv/tb/tb_top_full.f:1:+test=rx_resp_rate
 TESTS += top_host_stall_full:tb_top:dv/tb/tb_top_full.f:1:+test=host_stall
 TESTS += top_wr_flood:tb_top:dv/tb/tb_top_small.f:1:+test=wr_flood
@@ -116,8 +116,8 @@ TESTS += top_fence_tx:tb_top:dv/tb/tb_top_small.f:1:+test=fence_tx,random-start=
 TESTS += top_fence_many:tb_top:dv/tb/tb_top_small.f:1:+test=fence_many,random-start=ero_top
 TESTS += top_fence_many_full:tb_top:dv/tb/tb_top_full.f:1:+test=fence_many
 
-# Receive credit at the smallest share, data outside an R2T, an R2T ending at 2^32, and a grant
-# waiting on rxcr across a re-enable
+# Receive credit at the smallest share, data outside an R2T, an R2T ending at 2^32, a grant
+# waiting on rxcr across a re-enable, and a grant kept past the close that holds back the disable
 TESTS += top_credit_tail:tb_top:dv/tb/tb_top_small.f:1,2:+test=credit_tail,random-start=ero_top
 TESTS += top_credit_tail_full:tb_top:dv/tb/tb_top_full.f:1:+test=credit_tail
 TESTS += top_h2c_range:tb_top:dv/tb/tb_top_small.f:1,2:+test=h2c_range,random-start=ero_top

@@ -146,6 +146,7 @@ class ero_test_rx_rate extends ero_target_test;
     real rate;
     real write_rate;
     real ideal_rate;
+    real floor;
 
     void'($value$plusargs("rx_conns=%d", count));
     void'($value$plusargs("rx_guar=%d", guar));
@@ -205,6 +206,15 @@ class ero_test_rx_rate extends ero_target_test;
           cycles,
           rate
           ));
+    // The floor is given to four places, as the rate is printed, so the comparison allows half a
+    // unit of the last place.
+    if ($value$plusargs("rx_rate_floor=%f", floor)) begin
+      check(rate >= floor - 0.00005, $sformatf(
+            "rx_rate: %.4f beats a cycle is below %.4f, the rate this setup reached before",
+            rate,
+            floor
+            ));
+    end
     check(done.write_beats - start.write_beats >= ideal, $sformatf(
           "%0d W beats, fewer than the %0d the placement needs",
           done.write_beats - start.write_beats,

@@ -47,6 +47,8 @@ module tb_ero_rx_buf;
   rxb_need_t need;
   fence_cmd_t fence_cmd;
   logic fence_ack;
+  logic close_valid;
+  logic [CONN_ID_W-1:0] close_conn;
   logic init_done;
 
   initial begin
@@ -84,8 +86,8 @@ module tb_ero_rx_buf;
       .i_need       (need),
       .i_fence      (fence_cmd),
       .o_fence_ack  (fence_ack),
-      .o_close_valid(),
-      .o_close_conn (),
+      .o_close_valid(close_valid),
+      .o_close_conn (close_conn),
       .o_init_done  (init_done)
   );
 
@@ -195,6 +197,15 @@ module tb_ero_rx_buf;
   bit enable_bounded[int unsigned];  // enables queued while the pool held their share
   longint enable_grant_worst;
   int enable_grants_checked;
+  bit close_reported[int unsigned];  // close applied since the enable, as CLOSED in ero_ctl
+  longint grant_cycle_of[int unsigned];  // last grant of each connection
+  longint cfg_cycle_of[int unsigned];  // last configuration write of each connection
+  bit rxcr_waiting;
+  credit_t rxcr_waiting_value;
+
+  // directed timing of the configuration port and of rxcr
+  longint cfg_not_before;
+  longint rxcr_open_cycle;  // rxcr is ready from this cycle on, and random while negative
 
   // SEGMENT STATE OF THE SOURCE
   bit segment_active;
@@ -327,7 +338,7 @@ module tb_ero_rx_buf;
 
       // configuration writes, four cycles apart
       cfg_valid <= 1'b0;
-      if (cfgs.size() > 0 && cycle % 4 == 0) begin
+      if (cfgs.size() > 0 && cycle % 4 == 0 && cycle >= cfg_not_before) begin
         cfg_valid <= 1'b1;
         cfg <= cfgs.pop_front();
       end
@@ -345,7 +356,8 @@ module tb_ero_rx_buf;
       end
 
       beat_ready <= rng.chance(beat_ready_pct);
-      rxcr_ready <= rng.chance(rxcr_ready_pct);
+      if (rxcr_open_cycle >= 0) rxcr_ready <= cycle >= rxcr_open_cycle;
+      else rxcr_ready <= rng.chance(rxcr_ready_pct);
 
       drain_step();
     end
@@ -590,13 +602,47 @@ module tb_ero_rx_buf;
     if (!rst_n) begin
       port_enabled.delete();
       enable_cycle.delete();
+      close_reported.delete();
+      rxcr_waiting = 0;
     end
     if (rst_n) begin
       if (chunk_valid && chunk_ready) begin
         chunk_taken = 1;
         chunks_in++;
         if (chunk_directed) directed_taken++;
+        if ((chunk.close || chunk.fence) && rxcr_valid && !rxcr_ready &&
+            rxcr.conn == chunk.conn) begin
+          model.hold_offer(int'(chunk.conn), longint'(rxcr.bytes));
+        end
         model.chunk(chunk, cycle);
+      end
+
+      if (close_valid) close_reported[int'(close_conn)] = 1'b1;
+
+      // handshake of rxcr
+      if (rxcr_waiting && (!rxcr_valid || rxcr != rxcr_waiting_value)) begin
+        model.error($sformatf(
+                    "rxcr withdrew or changed its grant of %0d bytes to connection %0d",
+                    rxcr_waiting_value.bytes,
+                    rxcr_waiting_value.conn
+                    ));
+      end
+      rxcr_waiting = rxcr_valid && !rxcr_ready;
+      rxcr_waiting_value = rxcr;
+
+      // The register block refuses a disable while a grant of the connection is on rxcr, so such
+      // a write is a fault of this testbench.
+      if (cfg_valid && !cfg.mode.enable && rxcr_valid && rxcr.conn == cfg.conn) begin
+        model.error($sformatf(
+                    "disable of connection %0d sent while rxcr offers a grant of it", cfg.conn));
+      end
+      if (cfg_valid) begin
+        cfg_cycle_of[int'(cfg.conn)] = cycle;
+        if (cfg.mode.enable && !(port_enabled.exists(
+                int'(cfg.conn)
+            ) && port_enabled[int'(cfg.conn)])) begin
+          close_reported.delete(int'(cfg.conn));
+        end
       end
 
       // The grant of an enable whose share the pool holds must come within the bound while rxcr
@@ -629,6 +675,7 @@ module tb_ero_rx_buf;
       if (rxcr_valid && rxcr_ready) begin
         grants_seen++;
         last_grant_cycle = cycle;
+        grant_cycle_of[int'(rxcr.conn)] = cycle;
         model.grant(int'(rxcr.conn), longint'(rxcr.bytes), cycle, longint'(GRANT_LATENCY));
       end
 
@@ -696,7 +743,9 @@ module tb_ero_rx_buf;
       if (int'(dut.fence_state_r) == 1 && dut.marked_r[dut.fence_conn_r] && dut.probe_busy) begin
         flush_store_waits++;
       end
-      if (dut.u_drain.flush_event) flush_cells += longint'(dut.u_drain.flush_freed_r);
+      if (dut.u_drain.o_event_valid && dut.u_drain.o_event_flush) begin
+        flush_cells += longint'(dut.u_drain.o_event_cells);
+      end
       if (dut.u_drain.load && dut.u_drain.carried) carried_starts++;
     end
   end
@@ -768,6 +817,8 @@ module tb_ero_rx_buf;
     stat_result_valid = 0;
     fence_cmds.delete();
     fence_acks = flushes_sent;
+    cfg_not_before = 0;
+    rxcr_open_cycle = -1;
     foreach (source_block[conn]) source_block[conn] = 0;
     foreach (drain_block[conn]) drain_block[conn] = 0;
     manual_request = 0;
@@ -804,6 +855,26 @@ module tb_ero_rx_buf;
   task automatic wait_cfgs();
     while (cfgs.size() > 0) @(posedge clk);
     wait_cycles(4);
+  endtask
+
+  task automatic wait_close_report(int unsigned conn);
+    longint start = cycle;
+    while (!close_reported.exists(int'(conn)) && cycle - start < 2000) @(posedge clk);
+    if (!close_reported.exists(int'(conn))) begin
+      model.error($sformatf("close of connection %0d never reported", conn));
+    end
+  endtask
+
+  // As the register block allows a disable: the close has been applied and no grant of the
+  // connection is on rxcr. Firmware retries a refused disable, so the testbench waits.
+  task automatic wait_disable_allowed(int unsigned conn);
+    longint start;
+    wait_close_report(conn);
+    start = cycle;
+    while (rxcr_valid && int'(rxcr.conn) == int'(conn) && cycle - start < 2000) @(posedge clk);
+    if (rxcr_valid && int'(rxcr.conn) == int'(conn)) begin
+      model.error($sformatf("grant of connection %0d still on rxcr before its disable", conn));
+    end
   endtask
 
   // Waits until no grant has been seen for a while and the configuration queue is empty
@@ -966,6 +1037,7 @@ module tb_ero_rx_buf;
     // disable, then the probe takes what the pool holds
     for (int unsigned conn = 0; conn < CONNS; conn++) begin
       if (model.enabled[conn]) begin
+        wait_disable_allowed(conn);
         model.disable_conn(conn);
         send_cfg(conn, 1'b0, 0, 0);
       end
@@ -995,6 +1067,7 @@ module tb_ero_rx_buf;
       send_chunk(value);
     end
     wait_grants_quiet(40);
+    wait_disable_allowed(probe);
     model.disable_conn(probe);
     send_cfg(probe, 1'b0, 0, 0);
     wait_grants_quiet(20);
@@ -1514,8 +1587,8 @@ module tb_ero_rx_buf;
     audit("tail credit");
   endtask
 
-  // A grant waits on rxcr while the connection closes, is disabled and enabled again with the
-  // same G. The grant may leave only as part of the new G, so the new life is granted exactly G.
+  // A grant waits on rxcr while the connection closes. It belongs to the closed life, so it
+  // leaves before the disable, and the next enable with the same G is granted exactly G.
   task automatic run_grant_reenable();
     int unsigned conns[$];
     int unsigned conn = 3;
@@ -1539,7 +1612,10 @@ module tb_ero_rx_buf;
       value.close = 1'b1;
       send_chunk(value);
     end
-    wait_cycles(60);
+    wait_close_report(conn);
+    wait_cycles(20);
+    rxcr_ready_pct = 100;
+    wait_disable_allowed(conn);
     model.disable_conn(conn);
     send_cfg(conn, 1'b0, 0, 0);
     wait_cfgs();
@@ -1547,9 +1623,6 @@ module tb_ero_rx_buf;
     need_bytes[2*conn]   = 1;
     need_bytes[2*conn+1] = 1;
     send_cfg(conn, 1'b1, int'(guar), 0);
-    wait_cfgs();
-    wait_cycles(20);
-    rxcr_ready_pct = 100;
     wait_grants_quiet(60);
     if (model.granted[conn] != guar) begin
       model.error($sformatf(
@@ -1562,21 +1635,152 @@ module tb_ero_rx_buf;
     audit("grant across a new enable");
   endtask
 
-  // A grant of 1,024 bytes waits on rxcr through the close and a disable, and the connection
-  // is enabled again with G = 128 and K = 0. The new life may hold at most G + K.
-  task automatic run_kept_grant();
+  // KEPT GRANT
+  // Connection 3 gets G 1,024 and K 0, receives all of it and has it read while rxcr is held
+  // off, so most of G waits there as one grant. The grant offered when the close or fence is
+  // accepted belongs to the life that ends. It leaves before the disable and its bytes are
+  // retired, so a probe then finds the pool as before the first enable. The next life, with G
+  // 128 and K 0, is granted exactly G, a probe beside it finds the rest of the pool, and one
+  // round of traffic gets G back in full.
+  localparam int unsigned KEPT_CONN = 3;
+  localparam int unsigned KEPT_PROBE = 1;
+  localparam longint KEPT_GUAR = 128;
+
+  longint kept_bytes[$];  // the kept grant of each case
+
+  // Enables a connection with K 0, closes it and disables it. What the enable was granted is
+  // the pool when G is at least the pool.
+  task automatic probe_pool(int unsigned conn, longint guar, output longint granted);
+    rxb_chunk_t value = '0;
+    model.enable(conn, guar, 0);
+    need_bytes[2*conn]   = 1;
+    need_bytes[2*conn+1] = 1;
+    send_cfg(conn, 1'b1, int'(guar), 0);
+    wait_grants_quiet(60);
+    granted = model.granted[conn];
+    value.conn = CONN_ID_W'(conn);
+    value.close = 1'b1;
+    send_chunk(value);
+    wait_disable_allowed(conn);
+    model.disable_conn(conn);
+    send_cfg(conn, 1'b0, 0, 0);
+    wait_cfgs();
+  endtask
+
+  // Enables a connection with G 128 and K as large as the buffer, and frees every byte of its
+  // window as it arrives until the window stops growing. The pool lends up to K against freed
+  // bytes, so the window ends at G plus the pool, which shows a pool counted too high as well
+  // as one counted too low.
+  task automatic borrow_probe(int unsigned conn, output longint window);
+    longint last = -1;
+    int rounds = 0;
+    model.enable(conn, KEPT_GUAR, longint'(TOTAL));
+    need_bytes[2*conn]   = 1;
+    need_bytes[2*conn+1] = 1;
+    send_cfg(conn, 1'b1, int'(KEPT_GUAR), TOTAL);
+    wait_grants_quiet(60);
+    while (model.window(
+        conn
+    ) != last && rounds < 64) begin
+      longint left;
+      last = model.window(conn);
+      left = last;
+      while (left > 0) begin
+        rxb_chunk_t value = '0;
+        value.conn = CONN_ID_W'(conn);
+        value.credit_free = NBYTES_W'(left < 64 ? left : 64);
+        left -= longint'(value.credit_free);
+        send_chunk(value);
+      end
+      wait_grants_quiet(60);
+      rounds++;
+    end
+    window = model.window(conn);
+    send_close(conn);
+    wait_disable_allowed(conn);
+    model.disable_conn(conn);
+    send_cfg(conn, 1'b0, 0, 0);
+    wait_cfgs();
+  endtask
+
+  task automatic fence_conn(string name, int unsigned conn);
+    rxb_chunk_t value = '0;
+    fence_cmd_t command = '0;
+    longint acks = fence_acks;
+    longint start;
+    value.conn  = CONN_ID_W'(conn);
+    value.fence = 1'b1;
+    send_chunk(value);
+    command.valid = 1'b1;
+    command.step  = FS_FLUSH;
+    command.conn  = CONN_ID_W'(conn);
+    fence_cmds.push_back(command);
+    start = cycle;
+    while (fence_acks == acks && cycle - start < 5000) @(posedge clk);
+    if (fence_acks == acks) begin
+      model.error($sformatf("%s: flush of connection %0d not acknowledged", name, conn));
+    end
+    model.flush(conn);
+  endtask
+
+  task automatic send_close(int unsigned conn);
+    rxb_chunk_t value = '0;
+    value.conn  = CONN_ID_W'(conn);
+    value.close = 1'b1;
+    send_chunk(value);
+  endtask
+
+  // The first configuration slot, on the port's four-cycle grid, after the given cycles
+  function automatic longint next_cfg_slot(int ahead);
+    return (cycle + longint'(ahead)) / 4 * 4 + 4;
+  endfunction
+
+  task automatic check_offered(string name, int unsigned conn, longint kept);
+    if (!rxcr_valid || int'(rxcr.conn) != int'(conn) || longint'(rxcr.bytes) != kept) begin
+      model.error($sformatf(
+                  "%s: the grant of %0d bytes offered at the close is no longer on rxcr", name, kept
+                  ));
+    end
+  endtask
+
+  // The case is void unless the grant and the write reached the ports in the cycles planned.
+  task automatic check_timing(string name, int unsigned conn, longint grant_at, longint cfg_at);
+    longint granted = grant_cycle_of.exists(int'(conn)) ? grant_cycle_of[int'(conn)] : -1;
+    longint written = cfg_cycle_of.exists(int'(conn)) ? cfg_cycle_of[int'(conn)] : -1;
+    if (granted != grant_at || written != cfg_at) begin
+      model.error($sformatf(
+                  "%s: kept grant left in cycle %0d and the write came in %0d, planned %0d and %0d",
+                  name,
+                  granted,
+                  written,
+                  grant_at,
+                  cfg_at
+                  ));
+    end
+  endtask
+
+  // lead: cycles from the kept grant leaving to the disable, or from the write that keeps the
+  // connection enabled to the grant leaving
+  task automatic run_kept_case(string name, bit keep_write, int lead, longint baseline,
+                               longint borrow_baseline);
     int unsigned conns[$];
-    int unsigned conn = 3;
+    int unsigned conn = KEPT_CONN;
     longint kept;
+    longint slot;
+    longint granted;
     rxb_stat_t status;
     rxb_rd_req_t request;
+
+    // Most of G waits on rxcr
+    rxcr_open_cycle = -1;
+    rxcr_ready_pct  = 100;
     conns.push_back(conn);
-    enable_conns(conns, 1024, 0);
+    enable_conns(conns, 1024, 0, 1'b1);
     source_conns = conns;
     drain_mode = DRAIN_OFF;
     beat_ready_pct = 100;
-    rxcr_ready_pct = 0;
     need_pct = 0;
+    rxcr_ready_pct = 0;
     wait_cycles(8);
     for (int piece = 0; piece < 16; piece++) send_piece(conn, LIST_DATA, 64, piece == 15);
     wait_cycles(40);
@@ -1588,35 +1792,178 @@ module tb_ero_rx_buf;
     requests.push_back(request);
     wait_idle();
     kept = (rxcr_valid && int'(rxcr.conn) == int'(conn)) ? longint'(rxcr.bytes) : 0;
-    if (kept <= 128) begin
-      model.error($sformatf("kept grant: setup offers %0d bytes on rxcr, not above 128", kept));
+    kept_bytes.push_back(kept);
+    if (kept <= KEPT_GUAR) begin
+      model.error($sformatf("%s: setup offers %0d bytes on rxcr, not above 128", name, kept));
       return;
     end
-    begin
-      rxb_chunk_t value = '0;
-      value.conn  = CONN_ID_W'(conn);
-      value.close = 1'b1;
-      send_chunk(value);
+
+    if (keep_write) begin
+      // Closed and not fenced, so a write that keeps ENABLE set is allowed while the grant
+      // waits. The fence follows once the grant has left.
+      send_close(conn);
+      wait_close_report(conn);
+      wait_cycles(20);
+      check_offered(name, conn, kept);
+      slot = next_cfg_slot(8);
+      cfg_not_before = slot;
+      rxcr_open_cycle = slot + longint'(lead);
+      send_cfg(conn, 1'b1, 1024, 0);
+      while (cycle <= slot + longint'(lead) + 2) @(posedge clk);
+      check_timing(name, conn, slot + longint'(lead), slot);
+      rxcr_open_cycle = -1;
+      rxcr_ready_pct  = 100;
+      fence_conn(name, conn);
+      wait_disable_allowed(conn);
+      model.disable_conn(conn);
+      send_cfg(conn, 1'b0, 0, 0);
+      wait_cfgs();
+    end else begin
+      // The disable comes lead cycles after the grant leaves. One cycle is the closest the
+      // register block allows, because it refuses the disable while rxcr offers the grant.
+      fence_conn(name, conn);
+      send_close(conn);
+      wait_close_report(conn);
+      wait_cycles(100);
+      check_offered(name, conn, kept);
+      slot = next_cfg_slot(lead + 8);
+      cfg_not_before = slot;
+      rxcr_open_cycle = slot - longint'(lead);
+      send_cfg(conn, 1'b0, 0, 0);
+      wait_cfgs();
+      model.disable_conn(conn);
+      check_timing(name, conn, slot - longint'(lead), slot);
+      rxcr_open_cycle = -1;
+      rxcr_ready_pct  = 100;
     end
-    wait_cycles(60);
-    model.disable_conn(conn);
-    send_cfg(conn, 1'b0, 0, 0);
-    wait_cfgs();
-    model.enable(conn, 128, 0);
+    if (model.kept[conn] != 0) begin
+      model.error($sformatf("%s: the grant offered at the close never left rxcr", name));
+    end
+    cfg_not_before = 0;
+
+    // Pool and shares as before the first enable
+    wait_grants_quiet(60);
+    probe_pool(KEPT_PROBE, longint'(TOTAL), granted);
+    if (granted != baseline) begin
+      model.error($sformatf(
+                  "%s: after the disable a probe was granted %0d, before the first enable %0d",
+                  name,
+                  granted,
+                  baseline
+                  ));
+    end
+    borrow_probe(KEPT_PROBE, granted);
+    if (granted != borrow_baseline) begin
+      model.error($sformatf(
+                  "%s: after the disable a probe borrowed up to %0d, before the first enable %0d",
+                  name,
+                  granted,
+                  borrow_baseline
+                  ));
+    end
+
+    // The next life
+    model.enable(conn, KEPT_GUAR, 0);
     need_bytes[2*conn]   = 1;
     need_bytes[2*conn+1] = 1;
-    send_cfg(conn, 1'b1, 128, 0);
-    wait_cfgs();
-    wait_cycles(20);
-    rxcr_ready_pct = 100;
+    send_cfg(conn, 1'b1, int'(KEPT_GUAR), 0);
     wait_grants_quiet(60);
-    if (model.granted[conn] > 128) begin
+    if (model.granted[conn] != KEPT_GUAR) begin
       model.error($sformatf(
-                  "kept grant: the new life of connection %0d was granted %0d, G + K is 128",
+                  "%s: the new life of connection %0d was granted %0d, G 128 and K 0",
+                  name,
                   conn,
                   model.granted[conn]
                   ));
     end
+    probe_pool(KEPT_PROBE, longint'(TOTAL) - KEPT_GUAR, granted);
+    if (granted != baseline - KEPT_GUAR) begin
+      model.error($sformatf(
+                  "%s: beside the new life a probe was granted %0d, expected %0d",
+                  name,
+                  granted,
+                  baseline - KEPT_GUAR
+                  ));
+    end
+    send_piece(conn, LIST_DATA, 64, 1'b0);
+    send_piece(conn, LIST_DATA, 64, 1'b1);
+    wait_cycles(40);
+    read_status(conn, status);
+    request.conn = CONN_ID_W'(conn);
+    request.list = LIST_DATA;
+    request.len  = 13'(status.data_bytes);
+    queued_len[2*conn+LIST_DATA] += int'(request.len);
+    requests.push_back(request);
+    wait_idle();
+    wait_grants_quiet(60);
+    if (model.granted[conn] != 2 * KEPT_GUAR || model.window(conn) != KEPT_GUAR) begin
+      model.error($sformatf(
+                  "%s: after 128 bytes read the new life was granted %0d, %0d unused, not 256, 128",
+                  name,
+                  model.granted[conn],
+                  model.window(
+                      conn
+                  )
+                  ));
+    end
+
+    // Both lives ended
+    send_close(conn);
+    wait_disable_allowed(conn);
+    model.disable_conn(conn);
+    send_cfg(conn, 1'b0, 0, 0);
+    wait_cfgs();
+    probe_pool(KEPT_PROBE, longint'(TOTAL), granted);
+    if (granted != baseline) begin
+      model.error($sformatf(
+                  "%s: at the end a probe was granted %0d, before the first enable %0d",
+                  name,
+                  granted,
+                  baseline
+                  ));
+    end
+    borrow_probe(KEPT_PROBE, granted);
+    if (granted != borrow_baseline) begin
+      model.error($sformatf(
+                  "%s: at the end a probe borrowed up to %0d, before the first enable %0d",
+                  name,
+                  granted,
+                  borrow_baseline
+                  ));
+    end
+    if (int'(dut.u_store.o_free_count) != RXBUF_BYTES / CELL_BYTES - 2 * CONNS) begin
+      model.error($sformatf(
+                  "%s: %0d cells free at the end, expected %0d",
+                  name,
+                  dut.u_store.o_free_count,
+                  RXBUF_BYTES / CELL_BYTES - 2 * CONNS
+                  ));
+    end
+    $display("%s: kept grant %0d bytes, done at cycle %0d, %0d errors", name, kept, cycle,
+             model.errors);
+  endtask
+
+  task automatic run_kept_grant();
+    longint baseline;
+    longint borrow_baseline;
+    probe_pool(KEPT_PROBE, longint'(TOTAL), baseline);
+    borrow_probe(KEPT_PROBE, borrow_baseline);
+    if (baseline != longint'(TOTAL) || borrow_baseline != longint'(TOTAL)) begin
+      model.error($sformatf(
+                  "kept grant: before the first enable probes were granted %0d and %0d of %0d",
+                  baseline,
+                  borrow_baseline,
+                  TOTAL
+                  ));
+    end
+    run_kept_case("kept grant, left 40 cycles before the disable", 1'b0, 40, baseline,
+                  borrow_baseline);
+    run_kept_case("kept grant, left the cycle before the disable", 1'b0, 1, baseline,
+                  borrow_baseline);
+    run_kept_case("kept grant, left the cycle after a write keeping it enabled", 1'b1, 1, baseline,
+                  borrow_baseline);
+    run_kept_case("kept grant, left 40 cycles after a write keeping it enabled", 1'b1, 40, baseline,
+                  borrow_baseline);
   endtask
 
   // FENCE FLUSH
@@ -1834,6 +2181,7 @@ module tb_ero_rx_buf;
                     )
                     ));
       end
+      wait_disable_allowed(victim);
       model.disable_conn(victim);
       send_cfg(victim, 1'b0, 0, 0);
       wait_cfgs();
@@ -2180,7 +2528,13 @@ module tb_ero_rx_buf;
         $display("FAIL %s kept grant: %0d errors, seed %0d", NAME, model.errors, seed);
         $fatal(1, "failed");
       end
-      $display("PASS %s kept grant: new life granted %0d, seed %0d", NAME, model.granted[3], seed);
+      summary = "";
+      foreach (kept_bytes[index]) begin
+        if (index == 0) summary = $sformatf("%0d", kept_bytes[index]);
+        else summary = $sformatf("%s, %0d", summary, kept_bytes[index]);
+      end
+      $display("PASS %s kept grant: %0d cases, kept grants of %s bytes retired, seed %0d", NAME,
+               kept_bytes.size(), summary, seed);
       $finish;
     end
 

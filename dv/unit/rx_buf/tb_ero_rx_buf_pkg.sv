@@ -42,6 +42,7 @@ package tb_ero_rx_buf_pkg;
     longint retired[];
     longint read_at_enable[];
     longint hold_cycle[];  // cycle at which the close or fence was accepted
+    longint kept[];  // grant offered on rxcr when the close or fence was accepted
     longint late_grants;
 
     // control records: list positions of record boundaries and the start of the newest record
@@ -73,6 +74,7 @@ package tb_ero_rx_buf_pkg;
       retired = new[conns];
       read_at_enable = new[conns];
       hold_cycle = new[conns];
+      kept = new[conns];
       ctl_bounds = new[conns];
       ctl_start = new[conns];
       raw_mark = new[conns];
@@ -100,6 +102,7 @@ package tb_ero_rx_buf_pkg;
         retired[conn] = 0;
         read_at_enable[conn] = 0;
         hold_cycle[conn] = 0;
+        kept[conn] = 0;
         ctl_bounds[conn].delete();
         ctl_bounds[conn].push_back(0);
         ctl_start[conn]  = 0;
@@ -190,6 +193,13 @@ package tb_ero_rx_buf_pkg;
       freed[conn] = 0;
       retired[conn] = 0;
       read_at_enable[conn] = bytes_read(conn);
+      kept[conn] = 0;
+    endfunction
+
+    // An offered grant can't be withdrawn, so the one on rxcr when a close or fence is accepted
+    // may leave at any later time. It must be the connection's next grant.
+    function void hold_offer(int unsigned conn, longint bytes);
+      kept[conn] = bytes;
     endfunction
 
     function void disable_conn(int unsigned conn);
@@ -223,7 +233,17 @@ package tb_ero_rx_buf_pkg;
       if (bytes == 0) error($sformatf("empty grant for connection %0d", conn));
       if (!enabled[conn]) error($sformatf("grant of %0d to disabled connection %0d", bytes, conn));
       if (closed[conn] || fenced[conn]) begin
-        if (cycle > hold_cycle[conn] + latency) begin
+        bit excused = kept[conn] != 0 && bytes == kept[conn];
+        if (kept[conn] != 0 && !excused) begin
+          error($sformatf(
+                "grant of %0d to connection %0d, where %0d were offered at its close or fence",
+                bytes,
+                conn,
+                kept[conn]
+                ));
+        end
+        kept[conn] = 0;
+        if (!excused && cycle > hold_cycle[conn] + latency) begin
           late_grants++;
           error($sformatf(
                 "grant of %0d to connection %0d %0d cycles after close or fence",
