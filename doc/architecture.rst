@@ -325,8 +325,24 @@ topped up waits in a FIFO for pool space, so no loop scans the connections.
 Granted bytes go out on rxcr through a queue of 16 grants. A grant joins the
 queue's newest entry when that entry is of its connection and the queue holds
 at least two entries, so the entry offered on rxcr never changes. Events enter
-the engine through short queues (``ero_rx_buf_admit``), and an event waits while one of
-its own connection is still in the engine's pipeline.
+the engine through short queues (``ero_rx_buf_admit``), and an event waits
+while one of its own connection is still in the engine's pipeline. Only a
+configuration write waits for room in the list reset queue. The write side
+takes a reset only as its pipeline advances, which can need room in the chunk
+queue, so a chunk event that waited for the reset queue could close a loop in
+which nothing moves.
+
+A grant of less than a cell is held back while nothing granted to the
+connection is outstanding and at least two cells are reserved. Its bytes stay
+in the share or the pool, and the connection is not queued for them. Without
+the hold, the few bytes that a list rewind frees were granted alone, and a
+TCP engine that sends whatever credit allows sent them as a short segment.
+Once every granted byte has arrived, both lists offer every readable byte,
+and only the two tail cells can keep bytes that the drain does not free. The
+drain of the rest therefore brings the connection's next event, whose grant
+includes the held bytes. The hold waits on no byte from the TCP engine, and
+it has ended by the time the connection is idle. It is decided in S3 and S3b,
+with one more subtraction (share minus reserved) in parallel with the others.
 
 The engine takes configuration writes at least 4 cycles apart, which the mode
 commit sequence of ``ero_ctl`` always leaves. When the pool holds G, the grant

@@ -377,11 +377,11 @@ tightened where a rule could not be checked at the ports.
        leaves after C's fence, disable and re-enable, so the TCP engine holds
        more than G + K.
      - high
-     - The close drops C's queued grants but the one offered on rxcr, which
-       stays reserved. C's next mode commit retires it if it has left, and
-       otherwise counts it toward the new G.
-     - rx_buf unit tests (grant across a new enable); top test grant_reenable;
-       credit proof (kept grant properties)
+     - The close drops C's queued grants but the one offered on rxcr, and
+       retires its bytes. A disable is refused while that grant waits
+       (REASON 9), so it leaves before the re-enable (see R5-01).
+     - rx_buf unit tests (grant across a new enable); top tests
+       grant_reenable, kept_grant; credit proof (kept grant properties)
    * - R4-05
      - Beat 0 of C's R2T request is taken before the mark and beat 1 long
        after the fence. Intake writes a valid context owned by C after the
@@ -579,7 +579,9 @@ given, two closes with rxcr held low, a close in the cycle the head grant is
 taken, a reset while a grant waits, long retries of the disable, GUAR_FREE and
 the sum rule across the disable, an enable right after a retried disable, a
 report that meets a close, flush, disable and enable of its connection, a
-report and a chunk of one list in one cycle, and a full answer queue.
+report and a chunk of one list in one cycle, and a full answer queue. Rows
+R6-10 and R6-11 were found later, while the rate and the credit engine were
+measured and read, and have had no such review.
 
 .. list-table::
    :header-rows: 1
@@ -638,3 +640,29 @@ report and a chunk of one list in one cycle, and a full answer queue.
      - low
      - None. The interface gives the fence's stop time with rxcr ready too.
      - none
+   * - R6-10
+     - A list rewind frees the read bytes of a tail cell, and the engine
+       grants them at once, alone. A TCP engine that sends whatever credit
+       allows turns each such grant into a short segment. With the rewind,
+       rx_rate_full fell from 0.5779 to 0.5757 beats a cycle (seed 1).
+     - medium
+     - A grant of less than a cell is held back while nothing granted to the
+       connection is outstanding and at least two cells are reserved. Only
+       the two tail cells can keep bytes the drain does not free, so the
+       drain of the rest brings the next grant, which includes the held
+       bytes. rx_rate_full gave 0.5789 (seed 1). Seeds 2 to 6, run outside
+       the test list, gave 0.5744, 0.5762, 0.5778, 0.5846 and 0.5774 against
+       0.5751, 0.5700, 0.5769, 0.5785 and 0.5792 without the hold, so the
+       mean gain (0.0023) is within the spread between seeds.
+     - top tests rx_rate_full (floor), credit_tail, credit_tail_full;
+       ``make formal`` (rx_buf, share given back, though no hold is reached
+       within the proof depth)
+   * - R6-11
+     - Four list resets wait in the credit engine's reset queue, so it takes
+       no event. The write side takes a reset only as its pipeline advances,
+       and its last stage holds an event that needs room in the full chunk
+       queue, so nothing moves.
+     - high
+     - Only a configuration write, the one event that queues a reset, waits
+       for room in the reset queue.
+     - none (found by reading the RTL; no test queues four resets)

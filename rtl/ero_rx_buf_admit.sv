@@ -36,7 +36,8 @@ module ero_rx_buf_admit
     output logic                o_wait_pop,
     input  logic                i_pool_open,   // the pool holds bytes to serve a waiter
 
-    input logic                     i_room_msg,    // the message queues take the event's output
+    input logic                     i_room_msg,    // the message queue takes the event's output
+    input logic                     i_room_reset,  // the list reset queue does
     input logic                     i_room_grant,  // the grant queue does
     input logic [4:0]               i_busy_valid,  // events in the engine's stages S1 to S4
     input logic [4:0][CONN_A_W-1:0] i_busy_conn,
@@ -193,9 +194,12 @@ module ero_rx_buf_admit
   // ADMISSION
   // An event enters only when no event of its connection sits in S1 to S4 of the engine, so the
   // one write it can miss is the one made in its own read cycle. Configuration writes never
-  // grant, so they need room only in the message queue. A write that enables waits while a
-  // close, fence marker or flush event of its connection is queued, so an enable never overtakes
-  // the events that end the connection's previous life. Other events and every disable may pass.
+  // grant, so they need room only in the message and list reset queues. Only they fill the list
+  // reset queue, and no other event waits for it, because the write side takes a reset only as
+  // its pipeline advances, which can need room in the chunk queue. A write that enables waits
+  // while a close, fence marker or flush event of its connection is queued, so an enable never
+  // overtakes the events that end the connection's previous life. Other events and every disable
+  // may pass.
   logic [3:0] busy_match;
   logic cfg_ok;
   logic chunk_ok;
@@ -216,7 +220,7 @@ module ero_rx_buf_admit
     return busy;
   endfunction
 
-  assign cfg_ok = cfg_valid && i_room_msg && !conn_busy(
+  assign cfg_ok = cfg_valid && i_room_msg && i_room_reset && !conn_busy(
       cfg_conn, i_busy_valid, i_busy_conn
   ) && !(cfg_enable && (cfg_chunk_queued || cfg_drain_queued));
   assign chunk_ok = chunk_valid && i_room_msg && i_room_grant && !conn_busy(
