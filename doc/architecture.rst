@@ -228,10 +228,10 @@ flag with its length and the stream position where the request ends. A data
 request does not wait for them, and the end of a data read is paired with its
 flag and position after the read. The drain reports every such read that ends
 inside a cell (connection, list, cell, offset and end position) to the write
-side, which runs the report through its pipeline like a chunk without bytes. A
-report takes a cycle without a chunk, and goes ahead of chunks once four
-reports wait or the oldest has waited 15 cycles. If the cell is
-still the list's tail, its fill equals the offset and the list's stream
+side, which queues up to eight and runs each through its pipeline like a chunk
+without bytes. A report takes a cycle without a chunk, and goes ahead of
+chunks once four reports wait or the oldest has waited 15 cycles. If the cell
+is still the list's tail, its fill equals the offset and the list's stream
 position equals the end position, the list is empty: its fill is set to zero,
 the offset's bytes are freed in a credit event, and the answer to the drain
 sets the head of that list to byte 0 of the same cell. The position is
@@ -253,13 +253,14 @@ a stop bit in the tail word as it leaves the fill stage. A report behind it
 finds the bit through the same forwarding as the fill and rewinds nothing, and
 the close releases the fill left by a report ahead of it. A list reset waits
 until every report that was queued when it arrived has left, and those reports
-go ahead of chunks meanwhile, so a report of the previous life is decided
-before the reset clears the stop bit and the fill. A report that arrives after
-the reset finds the fill at zero, and it could match again only after the
-list's stream position, which the reset keeps, has wrapped (2 MiB). Without
-the rewind a
-connection whose G is one header long could hold G in two partly filled tail
-cells whose bytes were read, and no byte could arrive to fill them.
+go ahead of chunks meanwhile, while no chunk passes the reset. A report of the
+previous life is thus decided before the reset clears the stop bit and the
+fill. A report that arrives after the reset finds the fill at zero, and it
+could match again only after the list's stream position, which the reset
+keeps, has wrapped (2 MiB). The reset also sets the drain's heads of both
+lists to byte 0 of the kept tail cells. Without the rewind a connection whose
+G is one header long could hold G in two partly filled tail cells whose bytes
+were read, and no byte could arrive to fill them.
 
 The write side is a three-stage pipeline: the tail RAM read (a chunk that
 finds the input queue empty is read in its arrival cycle), the read-back
@@ -352,7 +353,9 @@ ready. The unit test checks this bound and measured at most 19 cycles.
 After the close flag of a connection has arrived, freed and discarded bytes
 return to the share or pool without a new grant, both partly filled tail cells
 are released at once (no byte will join them), and a waiting entry for the
-connection is dropped when it reaches the head of the wait FIFO. The rule holds
+connection is dropped when it reaches the head of the wait FIFO. A connection's
+queued flag outlives a disable, so it is never in the FIFO twice, and an entry
+left by an earlier life serves the next one. The rule holds
 until the connection is enabled again. When the close reaches the engine's
 second stage, it retires every byte granted to the connection that has not
 arrived, and the connection's grants in the rxcr queue are dropped. The head
