@@ -43,6 +43,8 @@ TESTS += rx_buf_small:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1,2,3:r
 TESTS += rx_buf_latency:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf.f:1,2:+latency
 TESTS += rx_buf_write:tb_ero_rx_buf_write:dv/unit/rx_buf/tb_ero_rx_buf_write.f:1
 TESTS += rx_buf_kept_grant:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1:+kept_grant
+# The same testbench with the credit proof's properties bound to the credit engine
+TESTS += rx_buf_small_credit_check:tb_ero_rx_buf:formal/rx_buf/tb_ero_rx_buf_small_check.f:1,2
 TESTS += place:tb_ero_place:dv/unit/place/tb_ero_place.f:1,2:random-start=ero_place
 TESTS += place_small:tb_ero_place:dv/unit/place/tb_ero_place_small.f:1,2,3:random-start=ero_place
 TESTS += rx_ingress:tb_ero_rx_ingress_small:dv/unit/rx_ingress/tb_ero_rx_ingress_small.f:1,2:random-start=ero_rx_ingress

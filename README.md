@@ -67,9 +67,12 @@ the receive buffer, placement, the transmit scheduler and the transmit builder
 ## Running
 
 ```
-bash .ci/run            # what CI runs: installs packages, then the command below
+bash .ci/run            # what CI runs: installs packages, then the targets below
 make lint test elab mutants pcap PCAP_PYTHON=build/venv/bin/python
 ```
+
+CI runs `make test` on every core, and the other four targets beside it at the
+lowest priority (`make -j 4`), so they take the cores that the tests leave idle.
 
 Other targets: `make formal` (proofs of the transmit scheduler and of the
 receive buffer's credit engine),
@@ -168,8 +171,9 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
 - The rewind of a list is checked against a cell taken again as the same
   list's tail only in the write side's own testbench (rx_buf_write), not
   inside the whole buffer. A stale rewind report meeting the connection's next
-  life is excluded by the report's 15-cycle age bound, not proved. While the
-  write side is stalled, the drain stops loading after about seven open
+  life is excluded by the list reset that waits for earlier reports and by
+  the flush before every disable, which simulation checks and no proof covers.
+  While the write side is stalled, the drain stops loading after about seven open
   reports.
 - The top-level reference model does not complete a target transfer on a
   LAST_PDU that arrives before the R2T's length is placed, which the design
