@@ -55,20 +55,24 @@ check-tools:
 	done; exit $$missing
 
 # LINT
-lint: check-tools
+# Each build is a target of its own, so that make -j lints them side by side.
+LINT_BUILDS := $(foreach b,$(CHECKED_BUILDS),lint-$(call build_top,$(b)))
+.PHONY: $(LINT_BUILDS)
+
+lint: $(LINT_BUILDS)
 	@$(foreach b,$(WAITING_BUILDS),echo "lint: $(b) skipped until its top is in its file list";)
-	@failed=0; for build in $(CHECKED_BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  echo "lint $$top ($$list)"; \
-	  verilator $(VERILATOR_LINT_FLAGS) --top-module $$top -f $$list || failed=1; \
-	  slang $(SLANG_FLAGS) --top $$top -f $$list || failed=1; \
-	  echo "lint $$top ($$list, ASAP7 macros)"; \
-	  verilator $(VERILATOR_LINT_FLAGS) +define+ERO_ASAP7_MACROS $(MACRO_MODELS) \
-	    --top-module $$top -f $$list || failed=1; \
-	  slang $(SLANG_FLAGS) -DERO_ASAP7_MACROS $(MACRO_MODELS) --top $$top -f $$list || failed=1; \
-	done; \
-	if [ $$failed -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
-	echo "lint: $(words $(CHECKED_BUILDS)) builds clean"
+	@echo "lint: $(words $(CHECKED_BUILDS)) builds clean"
+
+$(LINT_BUILDS): lint-%: check-tools
+	@list=$(call build_list,$(filter $*:%,$(CHECKED_BUILDS))); failed=0; \
+	echo "lint $* ($$list)"; \
+	verilator $(VERILATOR_LINT_FLAGS) --top-module $* -f $$list || failed=1; \
+	slang $(SLANG_FLAGS) --top $* -f $$list || failed=1; \
+	echo "lint $* ($$list, ASAP7 macros)"; \
+	verilator $(VERILATOR_LINT_FLAGS) +define+ERO_ASAP7_MACROS $(MACRO_MODELS) \
+	  --top-module $* -f $$list || failed=1; \
+	slang $(SLANG_FLAGS) -DERO_ASAP7_MACROS $(MACRO_MODELS) --top $* -f $$list || failed=1; \
+	if [ $$failed -ne 0 ]; then echo "lint $*: FAILED"; fi; exit $$failed
 
 # TEST
 # An entry may name the register table as @REGS_TABLE@ in its plusargs.

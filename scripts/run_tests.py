@@ -17,11 +17,15 @@ import time
 # name it), and Verilator, which starts every register from random values.
 KINDS = ("sim", "sim-random", "vlt")
 # The model's C++ is compiled at -O1, and its code that runs once at -O0. For the top this halved
-# the compile time against the default -Os and slowed a run by less than a tenth. ccache, where
-# installed, compiles Verilator's own library once for all builds.
+# the compile time against the default -Os and slowed a run by less than a tenth, while -O0
+# throughout made a full-size run more than three times slower. Functions are cut at 1,000
+# statements, since the compiler's time grows faster than their length and Verilator writes them
+# up to 20,000 long by default. ccache, where installed, compiles Verilator's own library once for
+# all builds.
 VERILATOR_BUILD = ("verilator --binary --timing --assert --x-initial unique --x-assign unique "
-                   "-j {jobs} --quiet -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 {objcache}"
-                   "-f {files} --top-module {top} -Mdir {dir} -o simv")
+                   "-j {jobs} --output-split-cfuncs 1000 --quiet -MAKEFLAGS OPT_FAST=-O1 "
+                   "-MAKEFLAGS OPT_SLOW=-O0 {objcache}-f {files} --top-module {top} -Mdir {dir} "
+                   "-o simv")
 # Verilator stops at its first $error unless the error limit is raised, and then exits 0 after
 # errors, so its log is read for them.
 VERILATOR_RUN = ("{dir}/simv +verilator+seed+{seed} +verilator+rand+reset+2 "
