@@ -333,18 +333,6 @@ takes a reset only as its pipeline advances, which can need room in the chunk
 queue, so a chunk event that waited for the reset queue could close a loop in
 which nothing moves.
 
-A grant of less than a cell is held back while nothing granted to the
-connection is outstanding and at least two cells are reserved. Its bytes stay
-in the share or the pool, and the connection is not queued for them. Without
-the hold, the few bytes that a list rewind frees were granted alone, and a
-TCP engine that sends whatever credit allows sent them as a short segment.
-Once every granted byte has arrived, both lists offer every readable byte,
-and only the two tail cells can keep bytes that the drain does not free. The
-drain of the rest therefore brings the connection's next event, whose grant
-includes the held bytes. The hold waits on no byte from the TCP engine, and
-it has ended by the time the connection is idle. It is decided in S3 and S3b,
-with one more subtraction (share minus reserved) in parallel with the others.
-
 The engine takes configuration writes at least 4 cycles apart, which the mode
 commit sequence of ``ero_ctl`` always leaves. When the pool holds G, the grant
 of an enable leaves rxcr within 44 cycles of the configuration write, with rxcr

@@ -377,11 +377,11 @@ tightened where a rule could not be checked at the ports.
        leaves after C's fence, disable and re-enable, so the TCP engine holds
        more than G + K.
      - high
-     - The close drops C's queued grants but the one offered on rxcr, and
-       retires its bytes. A disable is refused while that grant waits
-       (REASON 9), so it leaves before the re-enable (see R5-01).
-     - rx_buf unit tests (grant across a new enable); top tests
-       grant_reenable, kept_grant; credit proof (kept grant properties)
+     - The close drops C's queued grants but the one offered on rxcr, which
+       stays reserved. C's next mode commit retires it if it has left, and
+       otherwise counts it toward the new G.
+     - rx_buf unit tests (grant across a new enable); top test grant_reenable;
+       credit proof (kept grant properties)
    * - R4-05
      - Beat 0 of C's R2T request is taken before the mark and beat 1 long
        after the fence. Intake writes a valid context owned by C after the
@@ -646,17 +646,13 @@ measured and read, and have had no such review.
        allows turns each such grant into a short segment. With the rewind,
        rx_rate_full fell from 0.5779 to 0.5757 beats a cycle (seed 1).
      - medium
-     - A grant of less than a cell is held back while nothing granted to the
-       connection is outstanding and at least two cells are reserved. Only
-       the two tail cells can keep bytes the drain does not free, so the
-       drain of the rest brings the next grant, which includes the held
-       bytes. rx_rate_full gave 0.5789 (seed 1). Seeds 2 to 6, run outside
-       the test list, gave 0.5744, 0.5762, 0.5778, 0.5846 and 0.5774 against
-       0.5751, 0.5700, 0.5769, 0.5785 and 0.5792 without the hold, so the
-       mean gain (0.0023) is within the spread between seeds.
-     - top tests rx_rate_full (floor), credit_tail, credit_tail_full;
-       ``make formal`` (rx_buf, share given back, though no hold is reached
-       within the proof depth)
+     - None in this release. Holding grants under a cell while all granted
+       bytes had arrived gave 0.5789 (seed 1, within the spread between
+       seeds), but it let place end a burst inside a block before the
+       connection's last granted byte, against the burst rule, and was taken
+       out. Listed as a known issue.
+     - top test rx_rate_full (floor 0.5779, fails and is listed);
+       latency_full caught the held-grant burst end
    * - R6-11
      - Four list resets wait in the credit engine's reset queue, so it takes
        no event. The write side takes a reset only as its pipeline advances,

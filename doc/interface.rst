@@ -122,13 +122,10 @@ the receive buffer, including bytes it discards on a connection that is
 enabled, not fenced and not closed. A connection never holds more than G + K
 bytes of granted and unused credit and buffered records together. Credit
 beyond G, up to K, is lent from the shared pool only as the connection frees
-bytes, never with the enable. A grant of fewer than 64 bytes may be held back
-while every byte granted to the connection has arrived and at least 128 of
-them have not left the buffer. The held bytes join the connection's next
-grant. Once the close flag has reached the receive buffer (CLOSED is set),
-the engine grants nothing more to that connection until it is enabled again,
-and bytes that leave the buffer or are discarded after it are retired without
-a grant. A grant decided before that may still
+bytes, never with the enable. Once the close flag has reached the receive
+buffer (CLOSED is set), the engine grants nothing more to that connection
+until it is enabled again, and bytes that leave the buffer or are discarded
+after it are retired without a grant. A grant decided before that may still
 leave rxcr after the close was taken on rx, but once the close has reached the
 buffer only the grant offered on rxcr at that moment can leave. The
 connection's other queued grants are dropped. The offered grant belongs to the

@@ -128,8 +128,6 @@ module ero_rx_buf_credit
     logic signed [POOL_W-1:0] rest_shut;
     logic                     need_reset;
     logic                     may_lend;     // the event may lend from the pool
-    logic                     hold_lend;    // the grant is held back when lending is open
-    logic                     hold_shut;    // and when it is closed
     logic                     demand;
     logic [RES_W-1:0]         freed;
     logic [RES_W-1:0]         retired;
@@ -190,9 +188,6 @@ module ero_rx_buf_credit
   typedef struct packed {
     logic                     reserved_wins;
     logic                     active;
-    logic                     all_arrived;          // nothing granted is outstanding
-    logic                     deep;                 // two cells or more reserved
-    logic [RES_W:0]           refill;               // share minus reserved
     logic [RES_W:0]           debt_by_reserved;
     logic [RES_W:0]           debt_by_share;
     logic [RES_W:0]           lend_by_reserved;
@@ -212,7 +207,6 @@ module ero_rx_buf_credit
   part_t s4_part;
   part_t s5_part;
   logic [RES_W-1:0] s5_got;
-  logic s5_held;
 
   logic signed [POOL_W-1:0] pool_r;
   logic signed [POOL_W-1:0] pool_nxt;
@@ -440,9 +434,6 @@ module ero_rx_buf_credit
     old_alloc = s3_part.old_state.alloc;
     s3_choice.reserved_wins = reserved > share;
     s3_choice.active = s3_part.enable && !s3_part.closed && !s3_part.fenced;
-    s3_choice.all_arrived = s3_part.outstanding == '0;
-    s3_choice.deep = reserved >= RES_W'(2 * CELL_BYTES);
-    s3_choice.refill = {1'b0, share} - {1'b0, reserved};
     s3_choice.debt_by_reserved = {1'b0, guar} - {1'b0, reserved};
     s3_choice.debt_by_share = {1'b0, guar} - {1'b0, share};
     s3_choice.lend_by_reserved = {1'b0, top} - {1'b0, reserved};
@@ -462,19 +453,10 @@ module ero_rx_buf_credit
     s3b_choice <= s3_choice;
   end
 
-  // A grant of less than a cell is held back while every granted byte has arrived and two cells
-  // or more are still reserved. Only the two tail cells can keep bytes that the drain does not
-  // free, so a later free brings the next event, whose grant includes the held bytes. This keeps
-  // the TCP engine from sending a short segment for every list rewind.
-  function automatic logic below_cell(input logic [RES_W:0] bytes);
-    return bytes != '0 && bytes[RES_W:$clog2(CELL_BYTES)] == '0;
-  endfunction
-
   always_comb begin
     logic [RES_W:0] debt;
     logic [RES_W:0] lend;
     logic wins;
-    logic may_hold;
 
     wins = s3b_choice.reserved_wins;
     debt = wins ? s3b_choice.debt_by_reserved : s3b_choice.debt_by_share;
@@ -493,20 +475,14 @@ module ero_rx_buf_credit
     s3_next.amount_lend = '0;
     s3_next.rest_shut = s3_next.released;
     s3_next.rest_lend = s3_next.released;
-    may_hold = s3_next.may_grant && !s3_next.is_debt && s3b_choice.all_arrived && s3b_choice.deep;
-    s3_next.hold_shut = may_hold && !wins && below_cell(s3b_choice.refill);
-    s3_next.hold_lend = s3_next.hold_shut;
     if (s3_next.may_grant && s3_next.is_debt) begin
       s3_next.amount_shut = RES_W'(debt);
       s3_next.amount_lend = RES_W'(debt);
       s3_next.rest_shut   = s3b_choice.rest_by_guar;
       s3_next.rest_lend   = s3b_choice.rest_by_guar;
     end else if (s3_next.may_grant && s3b_part.may_lend && !lend[RES_W] && lend != '0) begin
-      s3_next.hold_lend = may_hold && below_cell(s3b_choice.lend_by_reserved);
-      if (!s3_next.hold_lend) begin
-        s3_next.amount_lend = RES_W'(lend);
-        s3_next.rest_lend   = s3b_choice.rest_by_top;
-      end
+      s3_next.amount_lend = RES_W'(lend);
+      s3_next.rest_lend   = s3b_choice.rest_by_top;
     end
   end
 
@@ -549,7 +525,6 @@ module ero_rx_buf_credit
     end else begin
       s5_part <= s4_part;
       s5_got  <= got;
-      s5_held <= use_lend ? s4_part.hold_lend : s4_part.hold_shut;
       pool_r  <= pool_nxt;
     end
   end
@@ -568,7 +543,7 @@ module ero_rx_buf_credit
   always_comb begin
     s5_share = s5_part.share;
     s5_reserved = s5_part.reserved;
-    if (s5_part.may_grant && !s5_held) begin
+    if (s5_part.may_grant) begin
       if (s5_part.is_debt) begin
         s5_share = CREDIT_W'(s5_part.base + s5_got);
       end
@@ -580,7 +555,7 @@ module ero_rx_buf_credit
         (s5_share < s5_part.guar ||
          (s5_part.demand && s5_reserved < RES_W'(s5_share) + RES_W'(s5_part.cap)));
     s5_queued = s5_part.is_serve ? 1'b0 : s5_part.old_state.queued;
-    wait_push = s5_part.valid && s5_want && !s5_queued && !s5_held;
+    wait_push = s5_part.valid && s5_want && !s5_queued;
     wait_push_conn = s5_part.conn;
 
     s5_state.reserved = s5_reserved;
@@ -603,7 +578,7 @@ module ero_rx_buf_credit
     s5_all_arrived_old = s5_part.old_state.outstanding == '0;
     // Nothing outstanding and no new grant, told without waiting for the sums
     s5_all_arrived_new = s5_part.outstanding == '0 &&
-        (!s5_part.may_grant || s5_held || (s5_got == '0 && s5_part.base == s5_part.reserved));
+        (!s5_part.may_grant || (s5_got == '0 && s5_part.base == s5_part.reserved));
   end
 
   always_comb begin
@@ -674,8 +649,7 @@ module ero_rx_buf_credit
                                  s5_part.is_cfg, s5_part.may_lend, s5_part.amount_lend,
                                  s5_part.amount_shut,
                                  s5_part.rest_lend,
-                                 s5_part.rest_shut, s5_part.hold_lend, s5_part.hold_shut,
-                                 pool_released[POOL_W-1:RES_W]};
+                                 s5_part.rest_shut, pool_released[POOL_W-1:RES_W]};
 
   // MESSAGES TO THE READY LOGIC
   assign msg_push = s5_part.valid && (s5_part.need_reset ||

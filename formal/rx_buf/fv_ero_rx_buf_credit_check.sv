@@ -277,14 +277,6 @@ module fv_ero_rx_buf_credit_check
         state_fenced[conn] == marked[conn] && state_enable[conn] == enabled[conn] &&
         (!enabled[conn] || (state_guar[conn] == guar[conn] && state_cap[conn] == cap[conn]))));
 
-    // A grant of the own share is held back only while two cells or more are reserved, so once
-    // its bytes are drained a connection holds its share again.
-    a_share_given :
-    assert property (@(posedge i_clk)
-        !started || !i_rst_n || !i_idle || !state_enable[conn] || state_closed[conn] ||
-        state_fenced[conn] || wide_t'(reserved[conn]) >= wide_t'(2 * CELL_BYTES) ||
-        wide_t'(reserved[conn]) >= wide_t'(share[conn]));
-
     // Unused credit stays reserved through a fence until the close retires it.
     a_unused_kept :
     assert property (@(posedge i_clk)

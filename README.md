@@ -94,7 +94,7 @@ file's first lines give its format), and on a line there that excuses no run.
 | ingress, 4 KiB and 128 KiB data PDUs in 1,448-byte segments, both digests | 1.0000 beats a cycle, no stall | `make test` (rx_ingress unit test) |
 | ingress, back-to-back 28-byte CapsuleResp with header digest | 1.77 PDUs a cycle | `make test` (rx_ingress unit test) |
 | place alone, back-to-back short capsules | 1.28 to 1.33 capsules a cycle | `make test` (place unit test) |
-| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.579 beats a cycle, target one (missed); credit, not the buffer, leaves rx idle | `make test` (top test rx_rate_full) |
+| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.576 beats a cycle, target one (missed), and below the 0.578 reached before the list rewind; credit, not the buffer, leaves rx idle | `make test` (top test rx_rate_full) |
 | receive, back-to-back 28-byte CapsuleResp with header digest: 125 on each of 16 initiator connections (2,000, of which 320 close a context), G 8,192 bytes and K 0, 1,448-byte segments of randomly drawn connections sent whenever credit allows, cap and rxcr always ready, between the 10% and 90% marks | 0.983 PDUs a cycle on rx and 0.976 on cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
 | receive, one connection's write responses and reads withheld | others' rate 0.0% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
 | capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
@@ -108,7 +108,7 @@ file's first lines give its format), and on a line there that excuses no run.
 | paths from the reset input `i_rst_n` alone, in the same run | netlist +718 ps (to parse's per-connection fresh flags); the estimate's listed paths from `i_rst_n` +371 ps or more at its period of 2,589 ps | `make synth` (`reset_worst_slack_ps`) |
 | worst netlist slack per unit inside the whole design | tx_build +155, parse +207, tx_sched +236, rx_buf +239, place +316, ctl +347, ingress +385, top +514, intake +595, crc +1,036, merges +1,721 or more (ps) | `make synth` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
-| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, no grant after a disable, and an idle connection with under 128 bytes reserved holding its own share (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G or a held grant | `make formal` |
+| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, and no grant after a disable (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
 
 The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
 
@@ -137,7 +137,7 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   the receive buffer offers. Every top test whose cap stays ready checks the
   limit and reports a miss as one error after its other checks, so seven
   functional tests and the two latency tests are listed for that error alone.
-- Receive rate over 256 connections reaches 0.579 beats a cycle, not one. The
+- Receive rate over 256 connections reaches 0.576 beats a cycle, not one. The
   buffer's input no longer stalls rx much (readable events now merge), and the
   rest is credit: at full size 256 connections share 128 KiB of G and K, so
   most can't hold credit for a whole 1,448-byte segment and the TCP engine
@@ -146,7 +146,13 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   cycle of the buffer's write side. Where the write side has no cycle without
   a chunk (rx at one beat a cycle), each such read costs one rx beat once the
   queues before the buffer are full (review case R6-04); at rx_rate_full's
-  load it costs nothing measurable.
+  load it costs nothing measurable. The rewind still lowered rx_rate_full from
+  0.5779 to 0.5757 beats a cycle (seed 1), because the bytes it frees are
+  granted alone and the TCP engine model sends each such grant as a short
+  segment; the test's floor check at 0.5779 fails and is listed. Holding
+  grants under a cell reached 0.5789, within the spread between seeds, but let
+  place end a burst inside a block before the last granted byte, and was taken
+  out (R6-10).
 - While rxcr is held low with more than eight grants waiting, the receive
   buffer takes no close or drained bytes, so fences wait for rxcr (R6-06).
 - Transmit of 4 KiB data PDUs reaches 0.894 (small) and 0.911 (full size)
