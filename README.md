@@ -67,12 +67,9 @@ the receive buffer, placement, the transmit scheduler and the transmit builder
 ## Running
 
 ```
-bash .ci/run            # what CI runs: installs packages, then the targets below
+bash .ci/run            # what CI runs: installs packages, then the command below
 make lint test elab mutants pcap PCAP_PYTHON=build/venv/bin/python
 ```
-
-CI runs `make test` on every core, and the other four targets beside it at the
-lowest priority (`make -j 4`), so they take the cores that the tests leave idle.
 
 Other targets: `make formal` (proofs of the transmit scheduler and of the
 receive buffer's credit engine),
