@@ -101,9 +101,9 @@ file's first lines give its format), and on a line there that excuses no run.
 | transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.737 PDUs a cycle at the top, 0.759 at full size, 0.672 in the unit test (target 0.5) | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp) |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
-| whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +411 ps (period 2,589 ps), netlist +155 ps; 1,226,989 cells, 729,263 um2 | `make synth` |
-| paths from the reset input `i_rst_n` alone, in the same run | netlist +718 ps (to parse's per-connection fresh flags); the estimate's listed paths from `i_rst_n` +371 ps or more at its period of 2,589 ps | `make synth` (`reset_worst_slack_ps`) |
-| worst netlist slack per unit inside the whole design | tx_build +155, parse +207, tx_sched +236, rx_buf +239, place +316, ctl +347, ingress +385, top +514, intake +595, crc +1,036, merges +1,721 or more (ps) | `make synth` |
+| whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +428 ps (period 2,572 ps), netlist +11 ps; 1,211,931 cells, 728,421 um2 | `make synth` |
+| paths from the reset input `i_rst_n` alone, in the same run | netlist +736 ps (to the scheduler's queued flags); the estimate's listed paths from `i_rst_n` +376 ps or more at its period of 2,572 ps | `make synth` (`reset_worst_slack_ps`) |
+| worst netlist slack per unit inside the whole design | tx_build +11, parse +207, place +215, ingress +352, tx_sched +358, rx_buf +392, ctl +406, top +520, intake +536, crc +950, merges +1,577 or more (ps) | `make synth` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
 | receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, and no grant after a disable (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
 
@@ -111,16 +111,16 @@ The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
 
 | start | end | slack (ps) |
 | --- | --- | --- |
-| `u_tx_build/u_emit.u_piece_fifo.read_pointer_r[0]` | `u_tx_build/u_jobs.o_sum_cells[9..12]` and `o_sum_reads[5]`, `[7]` | 154.7 to 233.6 |
-| `u_tx_build/u_plan.p_state_r[168]` | `u_tx_build/u_plan.p_fenced_r` | 162.5 |
-| `u_rx_parse/u_cfg_ram.g_macros.read_row_r[2]` | `u_rx_parse/u_pack.job_r[9]`, `[10]` | 206.8, 225.0 |
-| `u_tx_sched/r_conn_r[1]` | `u_tx_sched/d_base_r[22]` | 235.9 |
+| `u_tx_build/u_plan.p_state_r[149]` | `u_tx_build/u_plan.p_fenced_r` | 11.3 |
+| `u_tx_build/u_plan.p_state_r[149]` | `u_tx_build/u_jobs.cells_r[..][5..6]`, eight of them, and `u_tx_build/u_plan.p_cells_r[6]` | 35.0 to 66.2 |
 
-The layout estimate's worst path runs from place's capsule stage to
-`o_axi_rready` (0 ps at the estimate's period of 2,589 ps), then to the
-planner's fenced flag (+81 ps), the builder's job sums (+84 ps) and, from the
-read-hold select of parse's input RAM, to parse's packer job register
-(+93 ps).
+The layout estimate's worst path runs from the read-hold select of a place
+context RAM to `o_axi_rready` (0 ps at the estimate's period of 2,572 ps),
+then from the read-hold select of parse's input RAM to parse's packer job
+register (+66 ps) and to the transmit planner's fenced flag (+134 ps). The
+planner's path from its state to the fenced flag and the job table is the
+thinnest in the netlist; a run of the same planner RTL inside an earlier
+revision of the engine gave +162 ps for it.
 
 ## Known issues
 
