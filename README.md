@@ -200,6 +200,9 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   tests, because the environment has no interface for it.
 - tshark's NVMe/TCP dissector ignores PDO, so the capture check runs with
   transmit alignment code 0.
+- Timing at 3.0 ns is met with a thin margin on one path: the transmit
+  planner's state to its fenced flag and the job table, +11 ps on the netlist
+  in the last `make synth` (+162 ps in an earlier run of the same planner RTL).
 - Files over about 600 lines of logic, counted as lines that are neither blank
   nor comments: `ero_place` (806, about half of them port connections),
   `ero_rx_buf_credit` (747), `ero_top` (710, mostly connections),
