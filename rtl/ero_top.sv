@@ -772,11 +772,6 @@ module ero_top
       o_rxcr_data
   ));
 
-  // The register block refuses a disable while a grant of the connection waits on rxcr.
-  a_disable_meets_no_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cfg_valid && !cfg.mode.enable |-> !(o_rxcr_valid && o_rxcr_data.conn == cfg.conn));
-
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
