@@ -75,10 +75,12 @@ $(LINT_BUILDS): lint-%: check-tools
 	if [ $$failed -ne 0 ]; then echo "lint $*: FAILED"; fi; exit $$failed
 
 # TEST
-# An entry may name the register table as @REGS_TABLE@ in its plusargs.
+# An entry may name the register table as @REGS_TABLE@ in its plusargs. TEST_ONLY (test names)
+# and TEST_SEEDS (such as 1-24) narrow a run, for example to measure a figure over more seeds.
 test: check-tools $(REGS_TABLE)
 	$(PYTHON) scripts/run_tests.py --out $(BUILD)/test --known dv/known_issues.txt \
-	  --jobs $(JOBS) $(subst @REGS_TABLE@,$(abspath $(REGS_TABLE)),$(TESTS))
+	  --jobs $(JOBS) $(if $(TEST_ONLY),--only $(TEST_ONLY)) $(if $(TEST_SEEDS),--seeds $(TEST_SEEDS)) \
+	  $(subst @REGS_TABLE@,$(abspath $(REGS_TABLE)),$(TESTS))
 
 # REGISTER TABLE
 # The register header compiled into a table of names, addresses, fields and reset values, which

@@ -304,6 +304,7 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--known", help="known issues file")
     parser.add_argument("--only", help="comma-separated test names")
+    parser.add_argument("--seeds", help="seeds that replace every test's own, such as 1,5 or 1-24")
     parser.add_argument("--simulators", default=",".join(KINDS),
                         help="kinds of run: " + ", ".join(KINDS))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
@@ -316,6 +317,15 @@ def main():
     args.jobs = max(1, args.jobs)
 
     tests = [parse_test(entry) for entry in args.tests]
+    if args.seeds:
+        seeds = []
+        for part in args.seeds.split(","):
+            first, _, last = part.partition("-")
+            if not (first.isdigit() and (last.isdigit() or not last)):
+                sys.exit(f"bad seed list {args.seeds!r}")
+            seeds.extend(range(int(first), int(last or first) + 1))
+        for test in tests:
+            test["seeds"] = seeds
     names = [test["name"] for test in tests]
     repeated = sorted({name for name in names if names.count(name) > 1})
     if repeated:
