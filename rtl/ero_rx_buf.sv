@@ -120,6 +120,7 @@ module ero_rx_buf
   logic chunk_event_close;
   logic chunk_event_fence;
   logic [RES_W-1:0] chunk_event_released;
+  logic [POS_W-1:0] chunk_event_position;
   logic chunk_event_room;
   logic reset_valid;
   logic reset_ready;
@@ -183,6 +184,7 @@ module ero_rx_buf
       .o_event_close         (chunk_event_close),
       .o_event_fence         (chunk_event_fence),
       .o_event_released      (chunk_event_released),
+      .o_event_position      (chunk_event_position),
       .i_event_room          (chunk_event_room),
       .i_reset_valid         (reset_valid),
       .i_reset_conn          (reset_conn),
@@ -381,6 +383,7 @@ module ero_rx_buf
   logic [CONN_A_W-1:0] msg_conn;
   logic msg_all_arrived;
   logic msg_need_reset;
+  logic [POS_W-1:0] msg_arrived_end;
   logic [31:0] reserved_total;
   logic close_valid;
   logic [CONN_A_W-1:0] close_conn;
@@ -409,6 +412,7 @@ module ero_rx_buf
       .i_chunk_event_close   (chunk_event_close),
       .i_chunk_event_fence   (chunk_event_fence),
       .i_chunk_event_released(chunk_event_released),
+      .i_chunk_event_position(chunk_event_position),
       .o_chunk_event_room    (chunk_event_room),
       .i_drain_event_valid   (drain_event_valid),
       .i_drain_event_conn    (drain_event_conn),
@@ -423,6 +427,7 @@ module ero_rx_buf
       .o_msg_conn            (msg_conn),
       .o_msg_all_arrived     (msg_all_arrived),
       .o_msg_need_reset      (msg_need_reset),
+      .o_msg_arrived_end     (msg_arrived_end),
       .o_reset_valid         (reset_valid),
       .i_reset_ready         (reset_ready),
       .o_reset_conn          (reset_conn),
@@ -471,6 +476,7 @@ module ero_rx_buf
       .i_msg_conn             (msg_conn),
       .i_msg_all_arrived      (msg_all_arrived),
       .i_msg_need_reset       (msg_need_reset),
+      .i_msg_arrived_end      (msg_arrived_end),
       .o_msg_ready            (msg_ready),
       .i_flush_valid          (flush_valid),
       .i_flush_conn           (probe_conn),

@@ -5,6 +5,7 @@ module ero_rx_buf_admit
     parameter int CONNS = 1024,
     localparam int CONN_A_W = $clog2(CONNS),
     localparam int RES_W = CREDIT_W + 1,
+    localparam int POS_W = CREDIT_W + 1,
     localparam int CELLS_W = 14
 ) (
     input logic i_clk,
@@ -23,6 +24,7 @@ module ero_rx_buf_admit
     input  logic                i_chunk_event_close,
     input  logic                i_chunk_event_fence,
     input  logic [   RES_W-1:0] i_chunk_event_released,
+    input  logic [   POS_W-1:0] i_chunk_event_position,
     output logic                o_chunk_event_room,
 
     input  logic                i_drain_event_valid,
@@ -49,6 +51,7 @@ module ero_rx_buf_admit
     output logic [   RES_W-1:0] o_event_freed,
     output logic [   RES_W-1:0] o_event_retired,
     output logic [   RES_W-1:0] o_event_released,
+    output logic [   POS_W-1:0] o_event_position,
     output logic                o_event_close,
     output logic                o_event_fence,
     output logic                o_event_flush,
@@ -82,6 +85,7 @@ module ero_rx_buf_admit
     logic [RES_W-1:0]    freed;
     logic [RES_W-1:0]    retired;
     logic [RES_W-1:0]    released;
+    logic [POS_W-1:0]    position;
     logic                close;
     logic                fence;
     logic                flush;
@@ -110,6 +114,7 @@ module ero_rx_buf_admit
   logic [CONN_A_W-1:0] chunk_conn;
   logic [4*RES_W-1:0] chunk_fields;
   logic [CHUNK_FLAGS-1:0] chunk_flags;
+  logic [POS_W-1:0] chunk_position;
   logic [CHUNK_COUNT_W-1:0] chunk_count;
 
   logic drain_valid;
@@ -118,6 +123,7 @@ module ero_rx_buf_admit
   logic [CELLS_W-1:0] drain_cells;
   logic [DRAIN_COUNT_W-1:0] drain_count;
   logic drain_flags;
+  logic drain_last;
 
 
   ero_fifo #(
@@ -144,6 +150,7 @@ module ero_rx_buf_admit
       .FIELDS (4),
       .FIELD_W(RES_W),
       .FLAGS  (CHUNK_FLAGS),
+      .LAST_W (POS_W),
       .DEPTH  (CHUNK_DEPTH)
   ) u_chunk_queue (
       .i_clk(i_clk),
@@ -154,12 +161,14 @@ module ero_rx_buf_admit
         i_chunk_event_arrived, i_chunk_event_freed, i_chunk_event_retired, i_chunk_event_released
       }),
       .i_flags({i_chunk_event_close, i_chunk_event_fence}),
+      .i_last(i_chunk_event_position),
       .o_room(o_chunk_event_room),
       .o_valid(chunk_valid),
       .i_ready(chunk_pop),
       .o_key(chunk_conn),
       .o_fields(chunk_fields),
       .o_flags(chunk_flags),
+      .o_last(chunk_position),
       .o_count(chunk_count),
       .i_probe_key(cfg_conn),
       .o_probe_hit(cfg_chunk_queued)
@@ -170,6 +179,7 @@ module ero_rx_buf_admit
       .FIELDS (1),
       .FIELD_W(CELLS_W),
       .FLAGS  (1),
+      .LAST_W (1),
       .DEPTH  (DRAIN_DEPTH)
   ) u_drain_queue (
       .i_clk   (i_clk),
@@ -178,12 +188,14 @@ module ero_rx_buf_admit
       .i_key   (i_drain_event_conn),
       .i_fields(i_drain_event_cells),
       .i_flags (i_drain_event_flush),
+      .i_last(1'b0),
       .o_room  (o_drain_event_room),
       .o_valid (drain_valid),
       .i_ready (drain_pop),
       .o_key   (drain_conn),
       .o_fields(drain_cells),
       .o_flags (drain_flags),
+      .o_last(drain_last),
       .o_count (drain_count),
       .i_probe_key(cfg_conn),
       .o_probe_hit(cfg_drain_queued)
@@ -274,6 +286,7 @@ module ero_rx_buf_admit
         event_out.conn = chunk_conn;
         {event_out.arrived, event_out.freed, event_out.retired, event_out.released} = chunk_fields;
         {event_out.close, event_out.fence} = chunk_flags;
+        event_out.position = chunk_position;
       end
       EV_DRAIN: begin
         event_out.conn  = drain_conn;
@@ -304,6 +317,7 @@ module ero_rx_buf_admit
   assign o_event_freed = event_out.freed;
   assign o_event_retired = event_out.retired;
   assign o_event_released = event_out.released;
+  assign o_event_position = event_out.position;
   assign o_event_close = event_out.close;
   assign o_event_fence = event_out.fence;
   assign o_event_flush = event_out.flush;
@@ -313,7 +327,8 @@ module ero_rx_buf_admit
   assign o_cfg_ready = cfg_push_ready;
 
   logic unused_queue_status;
-  assign unused_queue_status = ^{cfg_count, cfg_empty, cfg_full, chunk_count, drain_count};
+  assign unused_queue_status = ^{cfg_count, cfg_empty, cfg_full, chunk_count, drain_count,
+                                 drain_last};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -6,6 +6,7 @@ module ero_rx_buf_credit
     parameter int RXBUF_BYTES = 262144,
     localparam int CONN_A_W = $clog2(CONNS),
     localparam int RES_W = CREDIT_W + 1,
+    localparam int POS_W = CREDIT_W + 1,
     localparam int CELLS_W = 14
 ) (
     input logic i_clk,
@@ -25,6 +26,7 @@ module ero_rx_buf_credit
     input  logic                i_chunk_event_close,
     input  logic                i_chunk_event_fence,
     input  logic [   RES_W-1:0] i_chunk_event_released,
+    input  logic [   POS_W-1:0] i_chunk_event_position,
     output logic                o_chunk_event_room,
 
     input  logic                i_drain_event_valid,
@@ -42,6 +44,7 @@ module ero_rx_buf_credit
     output logic [CONN_A_W-1:0] o_msg_conn,
     output logic                o_msg_all_arrived,
     output logic                o_msg_need_reset,
+    output logic [   POS_W-1:0] o_msg_arrived_end,  // list positions summed, when the flag rises
 
     output logic                o_reset_valid,
     input  logic                i_reset_ready,
@@ -61,7 +64,7 @@ module ero_rx_buf_credit
   localparam int GRANT_DEPTH = 16;
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int MSG_DEPTH = 10;
-  localparam int MSG_W = CONN_A_W + 2;
+  localparam int MSG_W = CONN_A_W + 2 + POS_W;
   localparam int MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
   localparam int INFLIGHT_LIMIT = 5;  // entries kept free for the events on their way to S5
 
@@ -95,6 +98,7 @@ module ero_rx_buf_credit
     logic [RES_W-1:0]    freed;
     logic [RES_W-1:0]    retired;
     logic [RES_W-1:0]    released;
+    logic [POS_W-1:0]    position;
     logic                close;
     logic                fence;
     logic                flush;     // the drain freed the lists of a fenced connection
@@ -131,6 +135,8 @@ module ero_rx_buf_credit
     logic                     demand;
     logic [RES_W-1:0]         freed;
     logic [RES_W-1:0]         retired;
+    logic                     from_write;   // a chunk event, which carries list positions
+    logic [POS_W-1:0]         position;
   } part_t;
 
   // WAIT QUEUE
@@ -173,6 +179,7 @@ module ero_rx_buf_credit
   logic [RES_W-1:0] admit_freed;
   logic [RES_W-1:0] admit_retired;
   logic [RES_W-1:0] admit_released;
+  logic [POS_W-1:0] admit_position;
   logic admit_close;
   logic admit_fence;
   logic admit_flush;
@@ -270,6 +277,7 @@ module ero_rx_buf_credit
       .i_chunk_event_close   (i_chunk_event_close),
       .i_chunk_event_fence   (i_chunk_event_fence),
       .i_chunk_event_released(i_chunk_event_released),
+      .i_chunk_event_position(i_chunk_event_position),
       .o_chunk_event_room    (o_chunk_event_room),
       .i_drain_event_valid   (i_drain_event_valid),
       .i_drain_event_conn    (i_drain_event_conn),
@@ -292,6 +300,7 @@ module ero_rx_buf_credit
       .o_event_freed         (admit_freed),
       .o_event_retired       (admit_retired),
       .o_event_released      (admit_released),
+      .o_event_position      (admit_position),
       .o_event_close         (admit_close),
       .o_event_fence         (admit_fence),
       .o_event_flush         (admit_flush),
@@ -309,6 +318,7 @@ module ero_rx_buf_credit
     s0_event.freed = admit_freed;
     s0_event.retired = admit_retired;
     s0_event.released = admit_released;
+    s0_event.position = admit_position;
     s0_event.close = admit_close;
     s0_event.fence = admit_fence;
     s0_event.flush = admit_flush;
@@ -366,6 +376,8 @@ module ero_rx_buf_credit
     s2_part.old_state = state;
     s2_part.freed = s2_event.freed;
     s2_part.retired = s2_event.retired;
+    s2_part.from_write = s2_event.kind == EV_CHUNK;
+    s2_part.position = s2_event.position;
     s2_part.closed = state.closed;
     s2_part.fenced = state.fenced || s2_event.fence;
     s2_part.outstanding = outstanding_left;
@@ -646,15 +658,19 @@ module ero_rx_buf_credit
 
   logic unused_queue_status;
   assign unused_queue_status = ^{reset_empty, reset_full, wait_count, wait_full, msg_empty, msg_full,
-                                 s5_part.is_cfg, s5_part.may_lend, s5_part.amount_lend,
+                                 s5_part.is_cfg, s5_part.from_write, s5_part.may_lend,
+                                 s5_part.amount_lend,
                                  s5_part.amount_shut,
                                  s5_part.rest_lend,
                                  s5_part.rest_shut, pool_released[POOL_W-1:RES_W]};
 
   // MESSAGES TO THE READY LOGIC
+  // Only an arrival or a close lowers what is outstanding, so the flag rises only on a chunk
+  // event. Its list positions go with the message, because the ready logic must not take the
+  // flag before those bytes are readable.
   assign msg_push = s5_part.valid && (s5_part.need_reset ||
       s5_all_arrived_old != s5_all_arrived_new);
-  assign msg_push_data = {s5_part.conn, s5_all_arrived_new, s5_part.need_reset};
+  assign msg_push_data = {s5_part.conn, s5_all_arrived_new, s5_part.need_reset, s5_part.position};
 
   ero_fifo #(
       .WIDTH(MSG_W),
@@ -673,7 +689,7 @@ module ero_rx_buf_credit
       .o_full (msg_full)
   );
 
-  assign {o_msg_conn, o_msg_all_arrived, o_msg_need_reset} = msg_data;
+  assign {o_msg_conn, o_msg_all_arrived, o_msg_need_reset, o_msg_arrived_end} = msg_data;
 
   // LIST RESETS
   // An enable restarts the lists of the connection, and the write side passes the reset on to
@@ -815,6 +831,10 @@ module ero_rx_buf_credit
 
   a_msg_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_push_ready);
+
+  a_rise_from_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_part.valid && !s5_all_arrived_old && s5_all_arrived_new |-> s5_part.from_write);
 
   // Once its lists are flushed and its close has arrived, a connection holds no credit, so a new
   // life never starts with bytes of the last one.

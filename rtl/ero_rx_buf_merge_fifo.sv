@@ -4,6 +4,7 @@ module ero_rx_buf_merge_fifo #(
     parameter  int FIELDS  = 1,
     parameter  int FIELD_W = 16,
     parameter  int FLAGS   = 1,
+    parameter  int LAST_W  = 1,
     parameter  int DEPTH   = 4,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -13,12 +14,14 @@ module ero_rx_buf_merge_fifo #(
     input  logic [         KEY_W-1:0] i_key,
     input  logic [FIELDS*FIELD_W-1:0] i_fields,
     input  logic [         FLAGS-1:0] i_flags,
+    input  logic [        LAST_W-1:0] i_last,       // the newest event's value wins a merge
     output logic                      o_room,       // two more events fit
     output logic                      o_valid,
     input  logic                      i_ready,
     output logic [         KEY_W-1:0] o_key,
     output logic [FIELDS*FIELD_W-1:0] o_fields,
     output logic [         FLAGS-1:0] o_flags,
+    output logic [        LAST_W-1:0] o_last,
     output logic [       COUNT_W-1:0] o_count,
     input  logic [         KEY_W-1:0] i_probe_key,
     output logic                      o_probe_hit   // an entry of this key carries a flag
@@ -31,6 +34,7 @@ module ero_rx_buf_merge_fifo #(
   logic [KEY_W-1:0] key_r[DEPTH];
   logic [FIELDS*FIELD_W-1:0] fields_r[DEPTH];
   logic [FLAGS-1:0] flags_r[DEPTH];
+  logic [LAST_W-1:0] last_r[DEPTH];
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
   logic [INDEX_W-1:0] head_r;
@@ -52,8 +56,8 @@ module ero_rx_buf_merge_fifo #(
 
   // MERGE
   // An event joins the newest entry only when that entry is not the head, so a pop in the same
-  // cycle never takes an entry that is being changed. Flags end an entry, and a field near its
-  // top ends it too.
+  // cycle never takes an entry that is being changed. Fields add up, and the last value is
+  // the newest. Flags end an entry, and a field near its top ends it too.
   always_comb begin
     headroom = 1'b1;
     merged_fields = '0;
@@ -84,11 +88,13 @@ module ero_rx_buf_merge_fifo #(
     if (merge) begin
       fields_r[last_slot] <= merged_fields;
       flags_r[last_slot]  <= i_flags;
+      last_r[last_slot]   <= i_last;
     end
     if (push) begin
       key_r[tail_r] <= i_key;
       fields_r[tail_r] <= i_fields;
       flags_r[tail_r] <= i_flags;
+      last_r[tail_r] <= i_last;
     end
   end
 
@@ -126,6 +132,7 @@ module ero_rx_buf_merge_fifo #(
   assign o_key = key_r[head_r];
   assign o_fields = fields_r[head_r];
   assign o_flags = flags_r[head_r];
+  assign o_last = last_r[head_r];
   assign o_count = count_r;
 
   // ASSERTIONS

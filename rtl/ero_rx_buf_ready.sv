@@ -48,6 +48,7 @@ module ero_rx_buf_ready
     input  logic [CONN_A_W-1:0] i_msg_conn,
     input  logic                i_msg_all_arrived,
     input  logic                i_msg_need_reset,
+    input  logic [   POS_W-1:0] i_msg_arrived_end,
     output logic                o_msg_ready,
 
     input  logic                i_flush_valid,
@@ -75,6 +76,7 @@ module ero_rx_buf_ready
 
   typedef struct packed {
     logic             all_arrived;
+    logic [POS_W-1:0] arrived_end;  // data plus control position when the flag rose
     logic [POS_W-1:0] ctl_start;    // start of the newest control record not wholly readable
     logic [POS_W-1:0] ctl_offer;    // control bytes offered up to here, never moving back
     list_state_t      ctl;
@@ -102,11 +104,23 @@ module ero_rx_buf_ready
 
   localparam word_t INIT_WORD = '{
       all_arrived: 1'b1,
+      arrived_end: '0,
       ctl_start: '0,
       ctl_offer: '0,
       ctl: '{readable: '0, requested: '0, need: CREDIT_W'(1)},
       data: '{readable: '0, requested: '0, need: CREDIT_W'(1)}
   };
+
+  // ALL ARRIVED
+  // The credit engine's flag rises with the sum of both lists' write positions after the event
+  // that raised it. The flag counts only once the readable positions add up to that sum, because
+  // the readable events of the last bytes may come after the message. Each readable position
+  // lags its write position by less than half the range, so the sum matches only when both do.
+  function automatic logic arrived_readable(
+      input logic all_arrived, input logic [POS_W-1:0] data_readable,
+      input logic [POS_W-1:0] ctl_readable, input logic [POS_W-1:0] arrived_end);
+    return all_arrived && data_readable + ctl_readable == arrived_end;
+  endfunction
 
   function automatic logic list_ready(input list_state_t state, input logic all_arrived);
     logic [POS_W-1:0] available;
@@ -191,6 +205,7 @@ module ero_rx_buf_ready
       s0_event.valid = 1'b1;
       s0_event.kind = EV_MESSAGE;
       s0_event.conn = i_msg_conn;
+      s0_event.value = i_msg_arrived_end;
       s0_event.all_arrived = i_msg_all_arrived;
       s0_event.need_reset = i_msg_need_reset;
     end else if (i_flush_valid && i_init_done) begin
@@ -294,6 +309,7 @@ module ero_rx_buf_ready
   // The length taken goes to the drain, which loads the request only with it.
   word_t current_word;
   word_t next_word;
+  logic next_complete;
   list_state_t current_list;
   list_state_t next_list;
   logic [POS_W-1:0] ctl_left;
@@ -376,6 +392,9 @@ module ero_rx_buf_ready
           next_word.ctl_start = current_word.ctl.readable;
         end else begin
           next_word.all_arrived = s2_event.all_arrived;
+          if (s2_event.all_arrived && !current_word.all_arrived) begin
+            next_word.arrived_end = s2_event.value;
+          end
         end
         // An enable starts the control list at a record start.
         if (s2_event.need_reset) begin
@@ -392,8 +411,10 @@ module ero_rx_buf_ready
         next_word.data = next_list;
       end
     end
+    next_complete = arrived_readable(next_word.all_arrived, next_word.data.readable,
+                                     next_word.ctl.readable, next_word.arrived_end);
     next_word.ctl_offer = offer_after(current_word.ctl_offer, next_word.ctl.readable,
-                                      next_word.ctl_start, next_word.all_arrived);
+                                      next_word.ctl_start, next_complete);
   end
 
   always_comb begin
@@ -422,6 +443,7 @@ module ero_rx_buf_ready
   // S3: READY VECTORS
   logic s3_valid;
   logic s3_flush;
+  logic s3_complete;
   logic [CONN_A_W-1:0] s3_conn;
   word_t s3_word;
   logic [CONNS-1:0] rdy_data_r;
@@ -434,8 +456,9 @@ module ero_rx_buf_ready
       s3_valid <= s2_event.valid;
     end
     s3_flush <= s2_event.kind == EV_MESSAGE && s2_event.flush;
-    s3_conn  <= s2_event.conn;
-    s3_word  <= next_word;
+    s3_complete <= next_complete;
+    s3_conn <= s2_event.conn;
+    s3_word <= next_word;
   end
 
   // A control list whose need is one byte (the default after an enable) is ready with a whole
@@ -446,14 +469,15 @@ module ero_rx_buf_ready
   logic s3_ready_data;
   logic s3_ready_ctl;
 
-  assign s3_ready_data = list_ready(s3_word.data, s3_word.all_arrived) && !s3_flush;
+  assign s3_ready_data = list_ready(s3_word.data, s3_complete) && !s3_flush;
   assign s3_ready_ctl = ctl_ready(
-      s3_word.ctl.requested, s3_word.ctl.need, s3_word.ctl_offer, s3_word.all_arrived
+      s3_word.ctl.requested, s3_word.ctl.need, s3_word.ctl_offer, s3_complete
   ) && !s3_flush;
 
   // The control list's readiness follows its offered position alone.
   logic unused_s3_ctl;
-  assign unused_s3_ctl = ^{s3_word.ctl_start, s3_word.ctl.readable};
+  assign unused_s3_ctl = ^{s3_word.ctl_start, s3_word.ctl.readable, s3_word.all_arrived,
+                           s3_word.arrived_end};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -521,6 +545,8 @@ module ero_rx_buf_ready
   logic [POS_W-1:0] stat_start_ctl;
   logic [POS_W-1:0] stat_offer_ctl;
   logic stat_all_arrived;
+  logic [POS_W-1:0] stat_arrived_end;
+  logic stat_complete;
   logic stat_flushed;
   logic [POS_W-1:0] stat_ctl_left;
   event_t [1:0] pending_event;
@@ -533,6 +559,7 @@ module ero_rx_buf_ready
     stat_start_ctl     = stat_word.ctl_start;
     stat_offer_ctl     = stat_word.ctl_offer;
     stat_all_arrived   = stat_word.all_arrived;
+    stat_arrived_end   = stat_word.arrived_end;
     stat_flushed       = 1'b0;
     for (int stage = 1; stage >= 0; stage--) begin
       if (pending_event[stage].valid && pending_event[stage].conn == stat_conn_r) begin
@@ -548,15 +575,22 @@ module ero_rx_buf_ready
         end else if (pending_event[stage].kind == EV_MESSAGE && pending_event[stage].flush) begin
           stat_flushed = 1'b1;
         end else if (pending_event[stage].kind == EV_MESSAGE) begin
+          if (pending_event[stage].all_arrived && !stat_all_arrived) begin
+            stat_arrived_end = pending_event[stage].value;
+          end
           stat_all_arrived = pending_event[stage].all_arrived;
           if (pending_event[stage].need_reset) begin
             stat_start_ctl = stat_readable_ctl;
           end
         end
+        stat_complete = arrived_readable(stat_all_arrived, stat_readable_data, stat_readable_ctl,
+                                         stat_arrived_end);
         stat_offer_ctl =
-            offer_after(stat_offer_ctl, stat_readable_ctl, stat_start_ctl, stat_all_arrived);
+            offer_after(stat_offer_ctl, stat_readable_ctl, stat_start_ctl, stat_complete);
       end
     end
+    stat_complete =
+        arrived_readable(stat_all_arrived, stat_readable_data, stat_readable_ctl, stat_arrived_end);
   end
 
   assign stat_ctl_left = stat_offer_ctl - stat_word.ctl.requested - pending_ctl;
@@ -588,7 +622,7 @@ module ero_rx_buf_ready
         CREDIT_W'(stat_readable_data - stat_word.data.requested - pending_data);
     stat_out_r.ctl_bytes <= (stat_flushed || stat_ctl_left[POS_W-1]) ? '0 :
         CREDIT_W'(stat_ctl_left);
-    stat_out_r.all_arrived <= stat_all_arrived;
+    stat_out_r.all_arrived <= stat_complete;
   end
 
   assign stat_word = (last_write_valid && last_write_conn == stat_conn_r) ? last_write_word :
@@ -600,9 +634,11 @@ module ero_rx_buf_ready
 `ifndef SYNTHESIS
   logic [POS_W-1:0] available_now;
   logic [POS_W-1:0] readable_step;
+  logic [POS_W-1:0] arrived_gap;
 
   assign available_now = current_list.readable - current_list.requested;
   assign readable_step = s2_event.value - current_list.readable;
+  assign arrived_gap   = next_word.arrived_end - next_word.data.readable - next_word.ctl.readable;
 
   a_request_within_readable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -637,6 +673,12 @@ module ero_rx_buf_ready
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_event.valid && s2_event.kind == EV_READABLE |->
       readable_step <= POS_W'(2 ** CREDIT_W));
+
+  // No byte beyond the arrived end is readable while the flag is set, because the message that
+  // clears it is sent with the grant, long before those bytes can arrive.
+  a_readable_within_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_event.valid && next_word.all_arrived |-> !arrived_gap[POS_W-1]);
 
   a_need_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) need_held_r |-> !request_fire);

@@ -56,6 +56,7 @@ module ero_rx_buf_write
     output logic                o_event_close,
     output logic                o_event_fence,
     output logic [   RES_W-1:0] o_event_released,
+    output logic [   POS_W-1:0] o_event_position,  // data plus control tail positions after it
     input  logic                i_event_room,
 
     input  logic                i_reset_valid,
@@ -602,6 +603,8 @@ module ero_rx_buf_write
   assign o_event_retired = RES_W'(chunk.credit_retire);
   assign o_event_close = chunk.close;
   assign o_event_fence = chunk.fence;
+  assign o_event_position = s4_current.data.position + s4_current.ctl.position +
+      POS_W'(chunk.nbytes);
 
   // After the close no byte is added, so the bytes left in the tail cells are never freed by the
   // drain. They sit in the cells set aside for each list and are released at once.

@@ -99,6 +99,7 @@ module fv_ero_rx_buf_credit
   logic [6:0] chunk_released;
   logic [5:0] chunk_drained;
   logic [CREDIT_W:0] chunk_arrived;
+  logic [CREDIT_W:0] chunk_position;
   logic drain_valid;
   logic [1:0] drain_conn;
   logic [5:0] drain_cells;
@@ -148,6 +149,19 @@ module fv_ero_rx_buf_credit
   assign chunk_drained = i_chunk_drained;
   assign chunk_arrived = (CREDIT_W + 1)'(chunk_record) + (CREDIT_W + 1)'(chunk_freed) +
       (CREDIT_W + 1)'(chunk_retired);
+  // The write side's list positions move only by record bytes. Eight bits of them are enough
+  // for the solver, which compares them only for equality.
+  logic [CONNS-1:0][7:0] written;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written <= '0;
+    end else if (chunk_valid) begin
+      written[chunk_conn] <= written[chunk_conn] + 8'(chunk_record);
+    end
+  end
+
+  assign chunk_position = (CREDIT_W + 1)'(written[chunk_conn] + 8'(chunk_record));
   assign drain_conn = i_drain_conn;
   assign drain_cells = i_drain_cells;
   assign drain_flush = i_drain_flush;
@@ -160,6 +174,7 @@ module fv_ero_rx_buf_credit
   logic [1:0] msg_conn;
   logic msg_all_arrived;
   logic msg_need_reset;
+  logic [CREDIT_W:0] msg_arrived_end;
   logic reset_valid;
   logic [1:0] reset_conn;
   logic [31:0] reserved_total;
@@ -182,6 +197,7 @@ module fv_ero_rx_buf_credit
       .i_chunk_event_close   (chunk_close),
       .i_chunk_event_fence   (chunk_fence),
       .i_chunk_event_released((CREDIT_W + 1)'(chunk_released)),
+      .i_chunk_event_position(chunk_position),
       .o_chunk_event_room    (chunk_room),
       .i_drain_event_valid   (drain_valid),
       .i_drain_event_conn    (drain_conn),
@@ -196,6 +212,7 @@ module fv_ero_rx_buf_credit
       .o_msg_conn            (msg_conn),
       .o_msg_all_arrived     (msg_all_arrived),
       .o_msg_need_reset      (msg_need_reset),
+      .o_msg_arrived_end     (msg_arrived_end),
       .o_reset_valid         (reset_valid),
       .i_reset_ready         (reset_ready),
       .o_reset_conn          (reset_conn),

@@ -51,6 +51,7 @@ module tb_ero_rx_buf_write;
   logic event_close;
   logic event_fence;
   logic [RES_W-1:0] event_released;
+  logic [POS_W-1:0] event_position;
   logic reset_valid;
   logic [CONN_A_W-1:0] reset_conn;
   logic reset_ready;
@@ -115,6 +116,7 @@ module tb_ero_rx_buf_write;
       .o_event_close         (event_close),
       .o_event_fence         (event_fence),
       .o_event_released      (event_released),
+      .o_event_position      (event_position),
       .i_event_room          (1'b1),
       .i_reset_valid         (reset_valid),
       .i_reset_conn          (reset_conn),
