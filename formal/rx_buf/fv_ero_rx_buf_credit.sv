@@ -367,6 +367,8 @@ module fv_ero_rx_buf_credit
       cover (dut.u_credit_check.kept_left[0] && dut.u_credit_check.kept[0] != '0);
       // Disabled after the close with no grant on rxcr
       cover (dut.u_credit_check.shut[0]);
+      // All-arrived raised after record bytes, with their list positions
+      cover (dut.u_credit_check.i_rise_valid && dut.u_credit_check.i_rise_end != '0);
     end
   end
 `endif

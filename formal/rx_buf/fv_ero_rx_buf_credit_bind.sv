@@ -21,6 +21,7 @@ bind ero_rx_buf_credit fv_ero_rx_buf_credit_check #(
     .i_chunk_event_close(i_chunk_event_close),
     .i_chunk_event_fence(i_chunk_event_fence),
     .i_chunk_event_released(i_chunk_event_released),
+    .i_chunk_event_position(i_chunk_event_position),
     .i_drain_event_valid(i_drain_event_valid),
     .i_drain_event_conn(i_drain_event_conn),
     .i_drain_event_cells(i_drain_event_cells),
@@ -40,6 +41,9 @@ bind ero_rx_buf_credit fv_ero_rx_buf_credit_check #(
     .i_grant_valid(s5_part.valid && grant_bytes != '0),
     .i_grant_conn(s5_part.conn),
     .i_pool(pool_r),
+    .i_rise_valid(msg_push && s5_all_arrived_new && !s5_all_arrived_old),
+    .i_rise_conn(s5_part.conn),
+    .i_rise_end(msg_push_data[POS_W-1:0]),
     .i_close_valid(s2_event.valid && s2_event.close),
     .i_close_conn(s2_event.conn),
     .i_settled             (!u_admit.cfg_valid && !u_admit.chunk_valid && !u_admit.drain_valid &&

@@ -7,6 +7,7 @@ module fv_ero_rx_buf_credit_check
     parameter int GHOST_W = 32,  // byte counts since the enable
     localparam int CONN_A_W = $clog2(CONNS),
     localparam int RES_W = CREDIT_W + 1,
+    localparam int POS_W = CREDIT_W + 1,
     localparam int CELLS_W = 14
 ) (
     input logic i_clk,
@@ -23,6 +24,7 @@ module fv_ero_rx_buf_credit_check
     input logic                   i_chunk_event_close,
     input logic                   i_chunk_event_fence,
     input logic    [   RES_W-1:0] i_chunk_event_released,
+    input logic    [   POS_W-1:0] i_chunk_event_position,
     input logic                   i_drain_event_valid,
     input logic    [CONN_A_W-1:0] i_drain_event_conn,
     input logic    [ CELLS_W-1:0] i_drain_event_cells,
@@ -44,6 +46,9 @@ module fv_ero_rx_buf_credit_check
     input logic                       i_grant_valid,     // a grant enters the rxcr queue
     input logic        [CONN_A_W-1:0] i_grant_conn,
     input logic signed [   RES_W+1:0] i_pool,
+    input logic                       i_rise_valid,      // a message raises all-arrived
+    input logic        [CONN_A_W-1:0] i_rise_conn,
+    input logic        [   POS_W-1:0] i_rise_end,
     input logic                       i_close_valid,     // a close reaches the engine's S2
     input logic        [CONN_A_W-1:0] i_close_conn,
     input logic                       i_settled,         // no event in flight
@@ -75,6 +80,7 @@ module fv_ero_rx_buf_credit_check
   logic [CONNS-1:0] kept_left;  // the kept grant has been taken on rxcr
   logic [CONNS-1:0] after_close;  // the close has reached S2, up to the next enable
   logic [CONNS-1:0] shut;  // disabled after the close with no grant on rxcr, up to the enable
+  logic [CONNS-1:0][POS_W-1:0] position;  // of the connection's newest chunk event
 
   // ENGINE STATE
   // The engine's reservation, share and flags as its last stage wrote them
@@ -115,6 +121,7 @@ module fv_ero_rx_buf_credit_check
       kept_left <= '0;
       after_close <= '0;
       shut <= '0;
+      position <= '0;
       for (int conn = 0; conn < CONNS; conn++) begin
         granted[conn] <= '0;
         arrived[conn] <= '0;
@@ -188,6 +195,7 @@ module fv_ero_rx_buf_credit_check
           arrived_next += ghost_t'(i_chunk_event_arrived);
           freed_next += ghost_t'(i_chunk_event_freed) + ghost_t'(i_chunk_event_released);
           retired_next += ghost_t'(i_chunk_event_retired);
+          position[conn] <= i_chunk_event_position;
           if (i_chunk_event_close) closed[conn] <= 1'b1;
           if (i_chunk_event_fence) marked[conn] <= 1'b1;
         end
@@ -251,6 +259,12 @@ module fv_ero_rx_buf_credit_check
   assert property (@(posedge i_clk)
       !started || !i_rst_n || !i_grant_valid || !i_write_valid || i_grant_conn != i_write_conn ||
       (i_write_enable && !i_write_closed && !i_write_fenced));
+
+  // A message that raises all-arrived carries the list positions of the connection's newest chunk
+  // event. No later event can have moved them, because its bytes would still be outstanding.
+  a_rise_end :
+  assert property (@(posedge i_clk)
+      !started || !i_rst_n || !i_rise_valid || i_rise_end == position[i_rise_conn]);
 
   for (genvar conn = 0; conn < CONNS; conn++) begin : g_conn
     ghost_t owed;  // granted minus freed and retired, with the close retiring what never came

@@ -27,7 +27,7 @@ safe: read_slang -D FORMAL -f files.f --top fv_ero_rx_buf_credit
 traffic: read_slang -D FORMAL -D FV_OPENING -f files.f --top fv_ero_rx_buf_credit
 reach: read_slang -D FORMAL -D FV_OPENING -D FV_COVER -f files.f --top fv_ero_rx_buf_credit
 prep -top fv_ero_rx_buf_credit
-safe: chformal -assert -remove c:*a_conservation c:*a_unused_kept c:*a_empty_after_fence_and_close c:*a_pool_holds_rest c:*a_allocation_fits c:*a_within_cap c:*a_flags_follow c:*a_nothing_after_stop c:*a_kept_is_retired c:*a_none_while_shut c:*a_only_kept_after_close
+safe: chformal -assert -remove c:*a_conservation c:*a_unused_kept c:*a_empty_after_fence_and_close c:*a_pool_holds_rest c:*a_allocation_fits c:*a_within_cap c:*a_flags_follow c:*a_nothing_after_stop c:*a_kept_is_retired c:*a_none_while_shut c:*a_only_kept_after_close c:*a_rise_end
 ~safe: chformal -assert -remove c:*a_pool_not_overdrawn c:*a_grant_only_active
 
 [files]
