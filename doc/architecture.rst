@@ -311,6 +311,25 @@ of the readable position's update in the ready RAM. The status port takes
 readable positions that are not yet in its RAM copy from the update pipeline,
 so a status asked for after the rise shows the record.
 
+All-arrived flag. The credit engine sends the ready logic a message when a
+connection's all-arrived flag changes (nothing granted is outstanding) and on
+every list reset. Only an arrival or a close lowers what is outstanding, and
+both come as chunk events. The write side gives every chunk event the sum of
+the data and control tail positions after its chunk (modulo 2^21), and two
+chunk events that merge in the admission queue keep the newer sum. The message
+that raises the flag carries that sum, which the ready logic stores with the
+flag as the arrived end. Readable positions come from the store by another
+path and may reach the ready logic after the message. The flag therefore
+counts only while the two readable positions add up to the arrived end. The
+sum matches only when both lists are readable to their tails, because each
+readable position lags its write position by less than half the position
+range, and no readable position passes the arrived end while the flag is set
+(the message that clears the flag leaves with the grant). The data list's
+ready rule, the control list's offer and ready rules and the all-arrived bit
+of the status take the flag in this form. The status applies the messages and
+readable events still in the update pipeline before it compares, so place
+never sees the flag with an older readable end.
+
 Credit engine. Per connection it keeps the bytes reserved (granted and not
 yet freed) against a guaranteed share G and a cap K from the shared pool. G
 and K are multiples of 64. Enabling a connection grants min(G, pool). A
