@@ -17,6 +17,7 @@ module tb_ero_rx_buf;
   localparam int PHASE_CYCLES = FULL ? 12000 : 8000;
   localparam int BUFFER_LATENCY = 4;  // the buffer's row of the capsule latency budget
   localparam int ENABLE_GRANT_CYCLES = 44;  // configuration write of an enable to its first grant
+  localparam int ARRIVED_LAG = 64;  // cycles a grant may take to clear the all-arrived flag
 
   // CLOCK, RESET AND DUT
   logic clk;
@@ -153,6 +154,8 @@ module tb_ero_rx_buf;
   longint free_trimmed;  // reads without a status that found bytes to take
   longint free_empty_reads;
   longint overtakes_checked;
+  longint trim_cycle[];  // last control read of each connection cut short of its length
+  longint arrived_checks;  // statuses with the all-arrived flag checked against the lists
   need_item_t needs[$];
   cfg_wr_t cfgs[$];
   fence_cmd_t fence_cmds[$];
@@ -442,6 +445,71 @@ module tb_ero_rx_buf;
     if (!all_arrived && !model.ctl_bound(conn, last)) ctl_beat_ends++;
   endfunction
 
+  // ALL-ARRIVED STATUS
+  // With the all-arrived flag a status must show every byte of the segments and records sent by
+  // the time the connection had used all its credit, as offered bytes or as bytes requested. The
+  // engine clears the flag by a message that may reach the ready logic after the grant has left
+  // rxcr, and the specification gives no bound, so grants of the last ARRIVED_LAG cycles before
+  // the status are not counted. Statuses soon after a configuration write are not checked.
+  function automatic longint taken_before(int unsigned index, longint status_cycle);
+    longint taken = model.requested[index];
+    for (int entry = 0; entry < accepted_cycle[index].size(); entry++) begin
+      if (accepted_cycle[index][entry] > status_cycle)
+        taken -= longint'(accepted_len[index][entry]);
+    end
+    return taken;
+  endfunction
+
+  function automatic void check_arrived(int unsigned conn, rxb_stat_t status, longint status_cycle);
+    longint granted;
+    int mark;
+    if (!status.all_arrived || !model.active(conn)) return;
+    if (!port_enabled.exists(int'(conn)) || !port_enabled[int'(conn)]) return;
+    if (cfg_cycle_of.exists(
+            int'(conn)
+        ) && cfg_cycle_of[int'(conn)] + longint'(ARRIVED_LAG) >= status_cycle) begin
+      return;
+    end
+    foreach (cfgs[index]) if (int'(cfgs[index].conn) == int'(conn)) return;
+    granted = model.granted_at(conn, status_cycle - longint'(ARRIVED_LAG));
+    mark = model.first_mark(conn, granted);
+    arrived_checks++;
+    if (mark < 0) begin
+      model.error($sformatf(
+                  "status of connection %0d in cycle %0d shows all arrived, not all of the %0d %s",
+                  conn,
+                  status_cycle,
+                  granted,
+                  $sformatf(
+                      "bytes granted by cycle %0d", status_cycle - longint'(ARRIVED_LAG)
+                  )
+                  ));
+      return;
+    end
+    for (int list = 0; list < 2; list++) begin
+      int unsigned index = 2 * conn + list;
+      longint shown = (list == 0) ? longint'(status.data_bytes) : longint'(status.ctl_bytes);
+      longint readable = shown + taken_before(index, status_cycle);
+      longint arrived = model.mark_done[conn][2*mark+list];
+      // A status right after a control read cut short counts the read's whole length.
+      if (list == int'(LIST_CTL) && trim_cycle[conn] >= status_cycle - 1) continue;
+      if (readable < arrived || readable > model.written[index]) begin
+        model.error($sformatf(
+                    "status of connection %0d in cycle %0d shows all arrived, list %0d %s",
+                    conn,
+                    status_cycle,
+                    list,
+                    $sformatf(
+                        "readable up to byte %0d, %0d arrived, %0d written",
+                        readable,
+                        arrived,
+                        model.written[index]
+                    )
+                    ));
+      end
+    end
+  endfunction
+
   function automatic int unsigned pick_drain_conn();
     int unsigned count = source_conns.size();
     int unsigned start;
@@ -693,6 +761,7 @@ module tb_ero_rx_buf;
         taken = int'(rd.len);
         if (free_taken.size() > 0) begin
           taken = free_taken.pop_front();
+          if (taken < int'(rd.len)) trim_cycle[rd.conn] = cycle;
           model.request_trimmed(rd, taken, reads);
         end else begin
           model.request(rd, reads);
@@ -721,6 +790,7 @@ module tb_ero_rx_buf;
         item   = stat_pending.pop_front();
         issued = stat_issue_cycle.pop_front();
         stats_seen++;
+        check_arrived(item.conn, stat_out, issued);
         if (item.manual) begin
           manual_done   = 1;
           manual_result = stat_out;
@@ -2489,6 +2559,8 @@ module tb_ero_rx_buf;
     accepted_len = new[2 * CONNS];
     queued_len = new[2 * CONNS];
     offer_seen_cycle = new[CONNS];
+    trim_cycle = new[CONNS];
+    model.mark_horizon = longint'(ARRIVED_LAG) + 8;
     cycle = 0;
     last_grant_cycle = 0;
     rst_n = 1'b0;
@@ -2587,6 +2659,7 @@ module tb_ero_rx_buf;
     if (flushes_reenabled == 0) model.error("no flushed connection was enabled again");
     if (flush_store_waits == 0) model.error("no flush waited for a write of its connection");
     if (flush_cells == 0) model.error("no flush freed a cell");
+    if (arrived_checks == 0) model.error("no status with the all-arrived flag was checked");
     if (model.errors != 0) begin
       $display("FAIL %s: %0d errors, %0d chunks, %0d beats, seed %0d", NAME, model.errors,
                chunks_in, beats_out, seed);
@@ -2616,7 +2689,12 @@ module tb_ero_rx_buf;
             enable_grants_checked
         )
     );
-    summary = $sformatf("%s enable grants within %0d cycles", summary, enable_grant_worst);
+    summary = $sformatf(
+        "%s enable grants within %0d cycles, %0d all-arrived statuses checked",
+        summary,
+        enable_grant_worst,
+        arrived_checks
+    );
     summary = $sformatf(
         "%s, %0d flushes (%0d both lists, %0d mid-record, %0d mid-cell, %0d enabled again), %0d %s",
         summary,

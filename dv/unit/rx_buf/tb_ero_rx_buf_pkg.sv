@@ -54,6 +54,18 @@ package tb_ero_rx_buf_pkg;
     longint raw_mark[];
     longint offer_seen[];
 
+    // ALL-ARRIVED MARKS
+    // A byte is sure to be written once its data segment or control record has ended, so done
+    // holds each list's position after its last such chunk. A mark is taken whenever the
+    // connection has sent all it was granted, and the steps keep the granted total after each
+    // grant with its cycle.
+    longint done[];
+    longint mark_granted[][$];
+    longint mark_done[][$];  // index 2 * mark + list
+    longint step_cycle[][$];
+    longint step_granted[][$];
+    longint mark_horizon = 200;  // cycles a status may look back, set by the testbench
+
     function new(int unsigned conns_in, longint total_in);
       errors = 0;
       conns = conns_in;
@@ -79,6 +91,11 @@ package tb_ero_rx_buf_pkg;
       ctl_start = new[conns];
       raw_mark = new[conns];
       offer_seen = new[conns];
+      done = new[2 * conns];
+      mark_granted = new[conns];
+      mark_done = new[conns];
+      step_cycle = new[conns];
+      step_granted = new[conns];
       clear();
     endfunction
 
@@ -88,6 +105,7 @@ package tb_ero_rx_buf_pkg;
         written[index]   = 0;
         requested[index] = 0;
         origin[index]    = 0;
+        done[index]      = 0;
       end
       for (int conn = 0; conn < conns; conn++) begin
         enabled[conn] = 0;
@@ -108,6 +126,10 @@ package tb_ero_rx_buf_pkg;
         ctl_start[conn]  = 0;
         raw_mark[conn]   = 0;
         offer_seen[conn] = 0;
+        mark_granted[conn].delete();
+        mark_done[conn].delete();
+        step_cycle[conn].delete();
+        step_granted[conn].delete();
       end
       late_grants = 0;
     endfunction
@@ -194,6 +216,48 @@ package tb_ero_rx_buf_pkg;
       retired[conn] = 0;
       read_at_enable[conn] = bytes_read(conn);
       kept[conn] = 0;
+      mark_granted[conn].delete();
+      mark_done[conn].delete();
+      step_cycle[conn].delete();
+      step_granted[conn].delete();
+      add_mark(conn);
+    endfunction
+
+    function void add_mark(int unsigned conn);
+      mark_granted[conn].push_back(granted[conn]);
+      mark_done[conn].push_back(done[2*conn+LIST_DATA]);
+      mark_done[conn].push_back(done[2*conn+LIST_CTL]);
+    endfunction
+
+    // Marks and grant steps that no status issued after the given cycle can need are dropped.
+    function void trim_marks(int unsigned conn, longint oldest);
+      while (step_cycle[conn].size() > 1 && step_cycle[conn][1] < oldest) begin
+        void'(step_cycle[conn].pop_front());
+        void'(step_granted[conn].pop_front());
+      end
+      if (step_cycle[conn].size() == 0 || step_cycle[conn][0] >= oldest) return;
+      while (mark_granted[conn].size() > 0 && mark_granted[conn][0] < step_granted[conn][0]) begin
+        void'(mark_granted[conn].pop_front());
+        void'(mark_done[conn].pop_front());
+        void'(mark_done[conn].pop_front());
+      end
+    endfunction
+
+    // The granted total as it stood at the end of the given cycle
+    function longint granted_at(int unsigned conn, longint at);
+      longint total = 0;
+      for (int slot = 0; slot < step_cycle[conn].size(); slot++) begin
+        if (step_cycle[conn][slot] <= at) total = step_granted[conn][slot];
+      end
+      return total;
+    endfunction
+
+    // The first mark taken once the granted total had reached the given one, or -1
+    function int first_mark(int unsigned conn, longint total);
+      for (int slot = 0; slot < mark_granted[conn].size(); slot++) begin
+        if (mark_granted[conn][slot] >= total) return slot;
+      end
+      return -1;
     endfunction
 
     // An offered grant can't be withdrawn, so the one on rxcr when a close or fence is accepted
@@ -211,6 +275,10 @@ package tb_ero_rx_buf_pkg;
       read_at_enable[conn] = bytes_read(conn);
       closed[conn] = 0;
       enabled[conn] = 0;
+      mark_granted[conn].delete();
+      mark_done[conn].delete();
+      step_cycle[conn].delete();
+      step_granted[conn].delete();
     endfunction
 
     function longint pool();
@@ -255,6 +323,9 @@ package tb_ero_rx_buf_pkg;
         if (closed[conn]) return;
       end
       granted[conn] += bytes;
+      step_cycle[conn].push_back(cycle);
+      step_granted[conn].push_back(granted[conn]);
+      trim_marks(conn, cycle - mark_horizon);
 
       // The pool tops a connection up only after it has freed bytes. Frees are counted here no
       // later than in the design, so the check never fires early.
@@ -310,8 +381,15 @@ package tb_ero_rx_buf_pkg;
         end
       end
       arrived[conn] += sum;
+      if (value.nbytes != 0 && (value.list == LIST_DATA ? value.seg_end : value.rec_end)) begin
+        done[index] = written[index];
+      end
       if (window(conn) == 0 || value.close || value.fence)
         raw_mark[conn] = written[2*conn+LIST_CTL];
+      if (window(conn) == 0 && enabled[conn]) begin
+        add_mark(conn);
+        trim_marks(conn, cycle - mark_horizon);
+      end
       freed[conn] += longint'(value.credit_free);
       retired[conn] += longint'(value.credit_retire);
       if (value.fence && !fenced[conn]) begin
