@@ -112,6 +112,8 @@ module tb_ero_rx_buf;
   int source_ctl_pct;
   int source_switch_pct;
   int source_max_bytes;
+  int source_min_bytes = 0;
+  int source_rec_pct = 30;  // chance that a control chunk ends a record before its segment ends
   int source_free_pct;
   int source_retire_pct;
   int source_seg_chunks;
@@ -145,6 +147,7 @@ module tb_ero_rx_buf;
   typedef struct {
     int unsigned conn;
     bit manual;
+    bit poll;  // asked only for the all-arrived check
   } stat_item_t;
 
   rxb_rd_req_t requests[$];
@@ -156,6 +159,9 @@ module tb_ero_rx_buf;
   longint overtakes_checked;
   longint trim_cycle[];  // last control read of each connection cut short of its length
   longint arrived_checks;  // statuses with the all-arrived flag checked against the lists
+  longint arrived_early;  // of those, statuses that showed the flag ahead of the lists
+  int poll_conn = -1;  // asked for every other cycle while not negative
+  bit poll_arrived_seen;
   need_item_t needs[$];
   cfg_wr_t cfgs[$];
   fence_cmd_t fence_cmds[$];
@@ -265,7 +271,7 @@ module tb_ero_rx_buf;
       nbytes = (first_chunk != 0) ? 10 : 64;
       first_chunk = 0;
     end else begin
-      nbytes = int'(rng.range(0, source_max_bytes));
+      nbytes = int'(rng.range(source_min_bytes, source_max_bytes));
       if (rng.chance(source_free_pct)) free_bytes = int'(rng.range(1, 24));
       if (rng.chance(source_retire_pct)) retire_bytes = int'(rng.range(1, 8));
     end
@@ -280,7 +286,8 @@ module tb_ero_rx_buf;
     segment_left--;
     value.seg_end = segment_left == 0 ||
         room == longint'(nbytes) + longint'(free_bytes) + longint'(retire_bytes);
-    value.rec_end = value.list == LIST_CTL && nbytes != 0 && (value.seg_end || rng.chance(30));
+    value.rec_end = value.list == LIST_CTL && nbytes != 0 &&
+        (value.seg_end || rng.chance(source_rec_pct));
     if (value.seg_end) segment_active = 0;
     return value;
   endfunction
@@ -494,6 +501,7 @@ module tb_ero_rx_buf;
       // A status right after a control read cut short counts the read's whole length.
       if (list == int'(LIST_CTL) && trim_cycle[conn] >= status_cycle - 1) continue;
       if (readable < arrived || readable > model.written[index]) begin
+        arrived_early++;
         model.error($sformatf(
                     "status of connection %0d in cycle %0d shows all arrived, list %0d %s",
                     conn,
@@ -533,10 +541,11 @@ module tb_ero_rx_buf;
     return drain_block[source_conns[start]] ? CONNS : source_conns[start];
   endfunction
 
-  function automatic void push_stat(int unsigned conn, bit manual);
+  function automatic void push_stat(int unsigned conn, bit manual, bit poll = 1'b0);
     stat_item_t item;
     item.conn   = conn;
     item.manual = manual;
+    item.poll   = poll;
     stat_pending.push_back(item);
   endfunction
 
@@ -595,7 +604,11 @@ module tb_ero_rx_buf;
       return;
     end
 
-    if (!stat_busy && requests.size() < 4 && rng.chance(70)) begin
+    if (poll_conn >= 0 && cycle % 2 == 0) begin
+      stat_valid <= 1'b1;
+      stat_conn  <= CONN_ID_W'(poll_conn);
+      push_stat(poll_conn, 1'b0, 1'b1);
+    end else if (!stat_busy && requests.size() < 4 && rng.chance(70)) begin
       int unsigned conn = pick_drain_conn();
       if (conn < CONNS) begin
         stat_busy = 1;
@@ -791,7 +804,9 @@ module tb_ero_rx_buf;
         issued = stat_issue_cycle.pop_front();
         stats_seen++;
         check_arrived(item.conn, stat_out, issued);
-        if (item.manual) begin
+        if (item.poll) begin
+          if (stat_out.all_arrived) poll_arrived_seen = 1;
+        end else if (item.manual) begin
           manual_done   = 1;
           manual_result = stat_out;
         end else begin
@@ -2544,6 +2559,139 @@ module tb_ero_rx_buf;
     audit("capsule latency, drain on the bank");
   endtask
 
+  // ALL ARRIVED UNDER LOAD
+  // Connection 0 is sent the credit it holds, as data segments after a short record in half the
+  // rounds, and then waits. Meanwhile the other connections fill the chunk port with short
+  // records and the drain reads them. The ready logic serves their readable events ahead of data
+  // positions, so the readable position of the last data segment falls behind. The
+  // status of connection 0 is asked for every other cycle and must not show all arrived before
+  // its bytes are readable. The load stops a random number of cycles after the last chunk, the
+  // flag must then rise, and both lists are read so that the freed credit is granted again.
+  localparam int ARRIVED_ROUNDS = 40;
+  localparam longint ARRIVED_GUAR = 512;
+
+  longint arrived_rounds;
+  longint arrived_early_rounds;  // rounds with a status that showed the flag ahead of the data
+
+  task automatic run_arrived();
+    int unsigned test_conn = 0;
+    int unsigned one[$];
+    int unsigned load[$];
+    one.push_back(test_conn);
+    for (int conn = 1; conn < 4; conn++) load.push_back(conn * (CONNS / 4));
+    enable_conns(one, int'(ARRIVED_GUAR), 0, 1'b1);
+    enable_conns(load, 320, 0, 1'b1);
+    source_conns = load;
+    source_fixed = 0;
+    source_valid_pct = 100;
+    source_switch_pct = 0;
+    source_min_bytes = int'(REC_CQE_BYTES);
+    source_max_bytes = int'(REC_CQE_BYTES);
+    source_rec_pct = 100;
+    source_free_pct = 0;
+    source_retire_pct = 0;
+    drain_mode = DRAIN_RANDOM;
+    beat_ready_pct = 100;
+    rxcr_ready_pct = 100;
+    need_pct = 0;
+    max_request = 600;
+    poll_conn = int'(test_conn);
+    for (int round = 0; round < ARRIVED_ROUNDS; round++) begin
+      longint start = cycle;
+      longint left;
+      longint early = arrived_early;
+      int load_cycles = int'(rng.range(8, 80));
+
+      // Every byte read has been granted again, and the last grant is older than the flag's
+      // allowed lag, so the check is exact.
+      while ((model.window(
+          test_conn
+      ) < ARRIVED_GUAR || cycle - grant_cycle_of[int'(test_conn)] <= longint'(ARRIVED_LAG) + 8) &&
+          cycle - start < 5000) begin
+        @(posedge clk);
+      end
+      if (model.window(test_conn) < ARRIVED_GUAR) begin
+        model.error($sformatf(
+                    "all arrived: connection 0 holds %0d bytes of credit after its data was read",
+                    model.window(
+                        test_conn
+                    )
+                    ));
+        break;
+      end
+
+      // Data segments of connection 0, sometimes after a record, ahead of the load
+      source_ctl_pct = rng.chance(50) ? 100 : 80;
+      source_on = 1;
+      left = model.window(test_conn);
+      if (rng.chance(50)) begin
+        rxb_chunk_t value = '0;
+        value.conn = CONN_ID_W'(test_conn);
+        value.list = LIST_CTL;
+        for (int word = 0; word < BEAT_W / 64; word++) value.data[64*word+:64] = rng.next64();
+        value.nbytes  = NBYTES_W'(REC_CQE_BYTES);
+        value.rec_end = 1'b1;
+        value.seg_end = 1'b1;
+        left -= longint'(REC_CQE_BYTES);
+        directed.push_back(value);
+      end
+      while (left > 0) begin
+        rxb_chunk_t value = '0;
+        int nbytes = (left < 64) ? int'(left) : 64;
+        value.conn = CONN_ID_W'(test_conn);
+        value.list = LIST_DATA;
+        for (int word = 0; word < BEAT_W / 64; word++) value.data[64*word+:64] = rng.next64();
+        value.nbytes = NBYTES_W'(nbytes);
+        left -= longint'(nbytes);
+        value.seg_end = left == 0 || rng.chance(30);
+        directed.push_back(value);
+      end
+      while (directed.size() > 0 || (chunk_valid && chunk_directed)) @(posedge clk);
+      wait_cycles(load_cycles);
+      source_on = 0;
+
+      // The flag must rise while the connection waits.
+      poll_arrived_seen = 0;
+      start = cycle;
+      while (!poll_arrived_seen && cycle - start < 2000) @(posedge clk);
+      if (!poll_arrived_seen) begin
+        model.error($sformatf("all arrived: round %0d never showed the flag", round));
+        break;
+      end
+      wait_cycles(int'(rng.range(20, 80)));
+
+      // Read both lists of the connection, which frees its credit
+      start = cycle;
+      while ((model.unread(
+          test_conn, LIST_DATA
+      ) > 0 || model.unread(
+          test_conn, LIST_CTL
+      ) > 0) && cycle - start < 5000) begin
+        rxb_stat_t status;
+        read_status(test_conn, status);
+        for (int list = 0; list < 2; list++) begin
+          longint shown = (list == 0) ? longint'(status.data_bytes) : longint'(status.ctl_bytes);
+          rxb_rd_req_t request;
+          if (shown == 0) continue;
+          request.conn = CONN_ID_W'(test_conn);
+          request.list = list_e'(list);
+          request.len  = 13'((shown > longint'(BURST_MAX)) ? longint'(BURST_MAX) : shown);
+          queued_len[2*test_conn+list] += int'(request.len);
+          requests.push_back(request);
+        end
+        while (reads_open(test_conn)) @(posedge clk);
+      end
+      arrived_rounds++;
+      if (arrived_early != early) arrived_early_rounds++;
+    end
+    poll_conn = -1;
+    source_min_bytes = 0;
+    source_rec_pct = 30;
+    while (chunk_valid) @(posedge clk);
+    wait_idle();
+    audit("all arrived");
+  endtask
+
   // RESULT
   initial begin
     int seed;
@@ -2590,6 +2738,20 @@ module tb_ero_rx_buf;
       end
       $display("PASS %s latency: %0d records, worst %0d cycles (limit %0d), seed %0d", NAME,
                latency_records, latency_worst, BUFFER_LATENCY, seed);
+      $finish;
+    end
+
+    // The all-arrived case runs alone, as a test of its own.
+    if ($test$plusargs("arrived")) begin
+      run_arrived();
+      if (model.errors != 0) begin
+        $display("FAIL %s all arrived: %0d errors, %0d of %0d rounds and %0d of %0d %s, seed %0d",
+                 NAME, model.errors, arrived_early_rounds, arrived_rounds, arrived_early,
+                 arrived_checks, "statuses showed the flag ahead of the lists", seed);
+        $fatal(1, "failed");
+      end
+      $display("PASS %s all arrived: %0d rounds, %0d statuses with the flag checked, seed %0d",
+               NAME, arrived_rounds, arrived_checks, seed);
       $finish;
     end
 
