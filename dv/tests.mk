@@ -137,3 +137,6 @@ TESTS += top_raw_layout:tb_top:dv/tb/tb_top_small.f:1,2:+test=raw_layout,random-
 # Fences that wait for tx and W held not ready for long stretches
 TESTS += top_fence_drain_tx:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_drain_tx,random-start=ero_top
 TESTS += top_fence_drain_write:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_drain_write,random-start=ero_top
+
+# Writes outstanding after WR_CAP is lowered and raised in traffic, with AWREADY high and held
+TESTS += top_wr_cap:tb_top:dv/tb/tb_top_small.f:1,2:+test=wr_cap

@@ -15,5 +15,6 @@ package ero_env_pkg;
   `include "ero_env_credit_tests.svh"
   `include "ero_env_capsule_tests.svh"
   `include "ero_env_fence_drain_tests.svh"
+  `include "ero_env_wr_cap_tests.svh"
 
 endpackage
