@@ -139,4 +139,4 @@ TESTS += top_fence_drain_tx:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_drain_tx
 TESTS += top_fence_drain_write:tb_top:dv/tb/tb_top_small.f:1,2:+test=fence_drain_write,random-start=ero_top
 
 # Writes outstanding after WR_CAP is lowered and raised in traffic, with AWREADY high and held
-TESTS += top_wr_cap:tb_top:dv/tb/tb_top_small.f:1,2:+test=wr_cap
+TESTS += top_wr_cap:tb_top:dv/tb/tb_top_small.f:1,2,9:+test=wr_cap
