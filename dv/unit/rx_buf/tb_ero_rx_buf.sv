@@ -114,6 +114,7 @@ module tb_ero_rx_buf;
   int source_free_pct;
   int source_retire_pct;
   int source_seg_chunks;
+  int source_seg_max = 24;  // chunks in a random segment
   bit source_fixed;  // 64-byte data chunks in segments of source_seg_chunks
   int source_skip = -1;  // a connection the source leaves alone
   bit source_block[];  // fenced connections: no record bytes after the marker
@@ -168,6 +169,7 @@ module tb_ero_rx_buf;
   longint ctl_beat_ends;  // statuses whose control bytes end at a beat end inside a record
   longint readbacks;
   longint carried_starts;
+  longint emptied_reads;  // reads that took every unread byte of their list
   longint last_grant_cycle;
   longint stat_issue_cycle[$];
   logic stat_result_valid;
@@ -236,7 +238,7 @@ module tb_ero_rx_buf;
           ) > 0 && int'(conn) != source_skip && !source_block[conn]) begin
         segment_active = 1;
         segment_conn   = conn;
-        segment_left   = source_fixed ? source_seg_chunks : int'(rng.range(1, 24));
+        segment_left   = source_fixed ? source_seg_chunks : int'(rng.range(1, source_seg_max));
         segment_list   = (rng.chance(source_ctl_pct)) ? LIST_CTL : LIST_DATA;
         if (source_fixed) segment_list = LIST_DATA;
         return 1;
@@ -699,6 +701,7 @@ module tb_ero_rx_buf;
         end
         if (rd.list == LIST_CTL) reads_ctl.push_back(reads.pop_back());
         else reads_data.push_back(reads.pop_back());
+        if (model.unread(int'(rd.conn), rd.list) == 0) emptied_reads++;
         queued_len[index] -= int'(rd.len);
         accepted_cycle[index].push_back(cycle);
         accepted_len[index].push_back(taken);
@@ -2474,6 +2477,176 @@ module tb_ero_rx_buf;
     audit("capsule latency, drain on the bank");
   endtask
 
+  // LIST RESET FLOOD
+  // One or two connections stream segments of a few bytes, and the drain reads their lists to
+  // the end inside a cell, so rewind reports keep coming. The other connections are closed,
+  // drained, and then disabled and enabled again in bursts of configuration writes at the minimum
+  // spacing. rxcr is held off at the start of each burst, so grants back up into the credit
+  // engine, chunk events wait for it and the write side stalls while list resets queue. The
+  // small build has too few connections to queue four resets, so only the full build reaches
+  // the case where the reset queue is full. A hang is left to the watchdog.
+  localparam int FLOOD_RXCR_HOLD = 200;  // longest hold of rxcr at the start of a burst
+  longint flood_enables;
+  longint flood_bursts;
+  longint flood_stalls;  // cycles a chunk waited at the port during a burst
+  longint flood_offered;  // cycles a chunk was offered during a burst
+  longint flood_emptied_start;
+  bit flood_burst;
+
+  always @(posedge clk) begin
+    if (rst_n && flood_burst && chunk_valid && !chunk_ready) flood_stalls++;
+    if (rst_n && flood_burst && chunk_valid) flood_offered++;
+  end
+
+  function automatic void pick_conns(int count, ref bit used[int unsigned],
+                                     ref int unsigned picked[$]);
+    while (count > 0) begin
+      int unsigned conn = int'(rng.range(0, CONNS - 1));
+      if (used.exists(conn)) continue;
+      used[conn] = 1'b1;
+      picked.push_back(conn);
+      count--;
+    end
+  endfunction
+
+  function automatic bit lists_open(int unsigned conn);
+    bit unread = model.unread(conn, LIST_DATA) > 0 || model.unread(conn, LIST_CTL) > 0;
+    return unread || reads_open(conn);
+  endfunction
+
+  task automatic wait_drained(string phase, int unsigned conn);
+    longint start = cycle;
+    while (lists_open(conn) && cycle - start < 20000) @(posedge clk);
+    if (lists_open(conn)) begin
+      model.error($sformatf("%s: lists of closed connection %0d not drained", phase, conn));
+    end
+  endtask
+
+  // Waits out the gap of the configuration port when asked, so writes leave in bursts with
+  // random holes on the four-cycle grid.
+  task automatic flood_gap();
+    if (rng.chance(15)) begin
+      while (cfgs.size() > 0) @(posedge clk);
+      wait_cycles(4 * int'(rng.range(1, 3)));
+    end
+  endtask
+
+  task automatic run_reset_flood();
+    string phase = "list reset flood";
+    int unsigned streams[$];
+    int unsigned cyclers[$];
+    bit used[int unsigned];
+    int rounds = FULL ? 10 : 30;
+    int stream_count = int'(rng.range(1, 2));
+    int cycler_count = FULL ? 32 : CONNS - stream_count;
+    // The shares fit the buffer, as ero_ctl requires.
+    int unsigned stream_guar = FULL ? 2048 : 384;
+    int unsigned cycler_guar = FULL ? 512 : 128;
+    longint start;
+
+    pick_conns(stream_count, used, streams);
+    pick_conns(cycler_count, used, cyclers);
+    enable_conns(streams, stream_guar, 4 * stream_guar, 1'b1);
+    enable_conns(cyclers, cycler_guar, 2 * cycler_guar);
+    source_conns = streams;
+    source_on = 1;
+    source_fixed = 0;
+    source_valid_pct = int'(rng.range(85, 100));
+    source_ctl_pct = 30;
+    source_switch_pct = 10;
+    source_max_bytes = int'(rng.range(4, 16));
+    source_seg_max = int'(rng.range(2, 24));
+    source_free_pct = 10;
+    source_retire_pct = 2;
+    drain_mode = DRAIN_RANDOM;
+    beat_ready_pct = int'(rng.range(80, 100));
+    rxcr_ready_pct = rng.chance(50) ? 100 : int'(rng.range(60, 99));
+    need_pct = 0;
+    max_request = int'(rng.range(16, 128));
+    flood_emptied_start = emptied_reads;
+
+    for (int round = 0; round < rounds && model.errors == 0; round++) begin
+      int unsigned order[$];
+      bit paired = rng.chance(50);
+      wait_cycles(int'(rng.range(50, 400)));
+
+      // Close and drain every cycler
+      foreach (cyclers[index]) begin
+        rxb_chunk_t value = '0;
+        value.conn  = CONN_ID_W'(cyclers[index]);
+        value.list  = rng.chance(50) ? LIST_CTL : LIST_DATA;
+        value.close = 1'b1;
+        void'(push_directed(value));
+      end
+      foreach (cyclers[index]) wait_close_report(cyclers[index]);
+      foreach (cyclers[index]) wait_drained(phase, cyclers[index]);
+      foreach (cyclers[index]) wait_disable_allowed(cyclers[index]);
+
+      // Disables and enables at the minimum spacing, either all disables first or in pairs
+      order = cyclers;
+      order.shuffle();
+      while (cfgs.size() > 0) @(posedge clk);
+      flood_burst = 1;
+      flood_bursts++;
+      rxcr_open_cycle = cycle + longint'(rng.range(1, FLOOD_RXCR_HOLD));
+      foreach (order[index]) begin
+        model.disable_conn(order[index]);
+        send_cfg(order[index], 1'b0, 0, 0);
+        if (paired) begin
+          model.enable(order[index], longint'(cycler_guar), longint'(cycler_guar));
+          need_bytes[2*order[index]]   = 1;
+          need_bytes[2*order[index]+1] = 1;
+          send_cfg(order[index], 1'b1, cycler_guar, cycler_guar);
+          flood_enables++;
+        end
+        flood_gap();
+      end
+      if (!paired) begin
+        foreach (order[index]) begin
+          model.enable(order[index], longint'(cycler_guar), longint'(cycler_guar));
+          need_bytes[2*order[index]]   = 1;
+          need_bytes[2*order[index]+1] = 1;
+          send_cfg(order[index], 1'b1, cycler_guar, cycler_guar);
+          flood_enables++;
+          flood_gap();
+        end
+      end
+      while (cfgs.size() > 0) @(posedge clk);
+      wait_cycles(40);
+      flood_burst = 0;
+      rxcr_open_cycle = -1;
+
+      // Every new life gets its share while the streams go on
+      start = cycle;
+      foreach (cyclers[index]) begin
+        while (model.granted[cyclers[index]] < longint'(cycler_guar) && cycle - start < 20000) begin
+          @(posedge clk);
+        end
+        if (model.granted[cyclers[index]] < longint'(cycler_guar)) begin
+          model.error($sformatf(
+                      "%s: connection %0d granted %0d of its share %0d after its enable",
+                      phase,
+                      cyclers[index],
+                      model.granted[cyclers[index]],
+                      cycler_guar
+                      ));
+        end
+      end
+    end
+
+    source_on = 0;
+    while (chunk_valid) @(posedge clk);
+    drain_mode = DRAIN_OFF;
+    wait_idle();
+    wait_cycles(20);
+    source_seg_max = 24;
+    check_ready_rule(phase);
+    audit(phase);
+    if (flood_stalls == 0)
+      model.error("no chunk ever waited at the port during a burst of enables");
+    if (emptied_reads == flood_emptied_start) model.error("no read ever emptied its list");
+  endtask
+
   // RESULT
   initial begin
     int seed;
@@ -2518,6 +2691,32 @@ module tb_ero_rx_buf;
       end
       $display("PASS %s latency: %0d records, worst %0d cycles (limit %0d), seed %0d", NAME,
                latency_records, latency_worst, BUFFER_LATENCY, seed);
+      $finish;
+    end
+
+    // The list reset flood runs alone, as a test of its own.
+    if ($test$plusargs("reset_flood")) begin
+      run_reset_flood();
+      if (model.errors != 0) begin
+        $display("FAIL %s reset flood: %0d errors, seed %0d", NAME, model.errors, seed);
+        $fatal(1, "failed");
+      end
+      summary = $sformatf(
+          "%0d enables in %0d bursts, chunks held in %0d of %0d cycles offered in bursts",
+          flood_enables,
+          flood_bursts,
+          flood_stalls,
+          flood_offered
+      );
+      summary = $sformatf(
+          "%s, %0d reads emptied their list, %0d chunks, %0d grants, %0d cycles",
+          summary,
+          emptied_reads - flood_emptied_start,
+          chunks_in,
+          grants_seen,
+          cycle
+      );
+      $display("PASS %s reset flood: %s, seed %0d", NAME, summary, seed);
       $finish;
     end
 
