@@ -43,6 +43,10 @@ TESTS += rx_buf_small:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1,2,3:r
 TESTS += rx_buf_latency:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf.f:1,2:+latency
 TESTS += rx_buf_write:tb_ero_rx_buf_write:dv/unit/rx_buf/tb_ero_rx_buf_write.f:1
 TESTS += rx_buf_kept_grant:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1:+kept_grant
+# Enables in bursts at the minimum spacing while rxcr is held off and short segments flood the
+# credit engine. Only the full build has enough connections to queue four list resets.
+TESTS += rx_buf_reset_flood:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf_small.f:1,2:+reset_flood
+TESTS += rx_buf_reset_flood_full:tb_ero_rx_buf:dv/unit/rx_buf/tb_ero_rx_buf.f:1,2:+reset_flood
 # The same testbench with the credit proof's properties bound to the credit engine
 TESTS += rx_buf_small_credit_check:tb_ero_rx_buf:formal/rx_buf/tb_ero_rx_buf_small_check.f:1,2
 TESTS += place:tb_ero_place:dv/unit/place/tb_ero_place.f:1,2:random-start=ero_place
