@@ -16,6 +16,7 @@ class ero_credit_connection;
   longint unsigned last_grant;  // edge of the latest grant of this life
   longint unsigned enable_commit;  // MODE_CMD write of the enable, 0 until known
   bit drained_at[longint unsigned];  // stream offsets at which all granted credit had arrived
+  longint unsigned grants_in_flight;  // grants taken while granted bytes were still to arrive
 
   function longint window();
     return longint'(granted) - longint'(received);
@@ -105,6 +106,7 @@ class ero_credit_checker;
     ero_credit_connection state = connection(conn);
     if (offer == 0) offer = cycle;
     if (state.grants == 0) state.first_grant = cycle;
+    if (state.window() > 0) state.grants_in_flight++;
     state.last_grant = cycle;
     state.granted += 64'(bytes);
     state.grants++;

@@ -373,6 +373,8 @@ module tb_model_selftest;
     longint unsigned base_a = 64'h1_0000_0100;
     longint unsigned base_b = 64'h2_0000_0000;
     bit all_match = 1'b1;
+    bit early;
+    bit late;
 
     mode.role   = ROLE_INITIATOR;
     mode.hdgst  = 1'b1;
@@ -516,6 +518,19 @@ module tb_model_selftest;
     ends.axi_write(first_bytes(first, base_a, 620, 1000));
     check(ends.errors == 2, $sformatf("scoreboard: end at an extent end flagged (%0d)", ends.errors
           ));
+
+    // A grant that leaves before the bytes of the one ahead of it have all arrived moves the last
+    // granted byte past them, so their end never counts as one
+    credit.enable(5, 512, 0);
+    credit.grant(5, 512, 10);
+    credit.received(5, 256, 1'b0, 20);
+    credit.grant(5, 64, 30);
+    credit.received(5, 256, 1'b0, 40);
+    credit.received(5, 64, 1'b0, 50);
+    early = credit.drained(5, 512);
+    late  = credit.drained(5, 576);
+    check(!early && late, $sformatf(
+          "credit: all-arrived points %0d at 512 and %0d at 576, expected 0 and 1", early, late));
   endfunction
 
   // Data bytes from..to-1 of one PDU placed from base as one write
