@@ -90,6 +90,7 @@ TESTS += top_wr_flood:tb_top:dv/tb/tb_top_small.f:1:+test=wr_flood
 TESTS += top_pool_windowless_full:tb_top:dv/tb/tb_top_full.f:1:+test=pool_windowless
 TESTS += top_boundaries:tb_top:dv/tb/tb_top_small.f:1,2:+test=boundaries,random-start=ero_top
 TESTS += top_boundaries_full:tb_top:dv/tb/tb_top_full.f:1:+test=boundaries
+TESTS += top_burst_ends_full:tb_top:dv/tb/tb_top_full.f:1,2:+test=burst_ends
 
 # Registers, register header, resets and the exception path as firmware uses them
 TESTS += top_regs_fields:tb_top:dv/tb/tb_top_small.f:1:+test=regs_fields,random-start=ero_top

@@ -914,6 +914,110 @@ class ero_test_boundaries extends ero_target_test;
   endtask
 endclass
 
+// BURST ENDS UNDER SMALL GRANTS
+// Reads with both digests over 256 connections of G 320 and K 192: an 8 KiB
+// context filled by two 4 KiB C2HData PDUs on most, one 128 KiB PDU on every
+// 32nd. Segments of up to 1,448 bytes are cut short by credit, so credit comes
+// back in small grants, many of which leave rxcr while earlier granted bytes of
+// their connection are still on their way. Beside them 64 probe connections
+// receive runs of capsules (CapsuleCmds with 1 to 4 KiB of data, CapsuleResps
+// and R2Ts), which keep the buffer's control lists busy. The scoreboard checks
+// every burst end against the grants and arrivals seen at the ports.
+class ero_test_burst_ends extends ero_target_test;
+  localparam int unsigned PROBES = 64;
+  localparam int unsigned PROBE_RECORDS = 20;
+
+  function new(ero_env env);
+    super.new(env);
+    watchdog = 600_000;
+  endfunction
+
+  task body();
+    int unsigned count = reduced() ? env.conns : 256;
+    int unsigned probes = reduced() ? 0 : PROBES;
+    int unsigned large_every = reduced() ? 2 : 32;
+    int unsigned guar = reduced() ? env.fair_share(count) : 320;
+    int unsigned cap = reduced() ? 0 : 192;
+    ero_env_request items[$];
+    byte unsigned held[int unsigned][$];
+    longint unsigned total = 0;
+    longint unsigned in_flight = 0;
+    longint unsigned drains = 0;
+
+    env.backpressure(0);
+    env.board.latency_limit = 100_000;  // capsule latency has tests of its own
+    env.memory_port.latency_min = 2;
+    env.memory_port.latency_max = 8;
+    for (int unsigned conn = 0; conn < count + probes; conn++) begin
+      ero_conn_mode mode = env.new_mode(
+          (conn >= count && conn % 2 == 0) ? ROLE_TARGET : ROLE_INITIATOR, guar, cap
+      );
+      mode.rx_pda = 5'd0;
+      env.enable(conn, mode);
+    end
+
+    // Every context is set up before the first data byte is sent
+    for (int unsigned conn = 0; conn < count; conn++) begin
+      bit long_read = (conn % large_every == 0);
+      int unsigned inline_count = env.rng.range(1, 4);
+      int unsigned list_count = env.rng.range(0, 2);
+      byte unsigned bytes[$];
+      ero_env_request item = env.read_command(
+          conn,
+          long_read ? 131072 : 8192,
+          long_read ? 131072 : 4096,
+          inline_count,
+          list_count,
+          1'b1,
+          1'b0
+      );
+      if (item == null) return;
+      take_follow(item, bytes);
+      held[conn] = bytes;
+      total += 64'(bytes.size());
+      items.push_back(item);
+    end
+    wait_accepted(items, 20_000);
+    foreach (items[i])
+      check(items[i].stored, $sformatf(
+            "read of connection %0d returned by intake", items[i].request.conn));
+
+    // Probe capsules
+    for (int unsigned conn = count; conn < count + probes; conn++) begin
+      byte unsigned bytes[$];
+      int tag = env.take_tag();  // never set up, so every response finds no context
+      if (tag < 0) return;
+      repeat (PROBE_RECORDS)
+      if (env.modes[conn].role == ROLE_TARGET)
+        env.capsule_cmd(conn, 16'(env.rng.next32()), env.rng.range(1024, 4096), 1'b0, bytes);
+      else begin
+        env.capsule_resp(conn, 16'(tag), bytes);
+        env.r2t_pdu(conn, 16'(env.rng.next32()), 16'(env.rng.next32()), 0, 4096, bytes);
+      end
+      held[conn] = bytes;
+    end
+
+    send_held(held);
+    env.wait_settled(500_000);
+
+    // The load must have set up the case
+    for (int unsigned conn = 0; conn < count; conn++) begin
+      ero_credit_connection account = env.credit.connection(conn);
+      in_flight += account.grants_in_flight;
+      drains += 64'(account.drained_at.size());
+    end
+    $display(
+        "burst_ends: %0d data bytes on %0d connections, G %0d, K %0d, %0d grants, %0d with granted bytes still to arrive, %0d points with all granted credit arrived",
+        total, count, guar, cap, env.grants, in_flight, drains);
+    check(in_flight >= 64'(count) && drains >= 64'(count), $sformatf(
+          "only %0d grants met granted bytes still to arrive and %0d points had all credit arrived, expected %0d or more of each",
+          in_flight,
+          drains,
+          count
+          ));
+  endtask
+endclass
+
 function automatic ero_test create_target_test(string name, ero_env env);
   ero_test_rx_rate rx_rate;
   ero_test_rx_resp_rate rx_resp_rate;
@@ -921,6 +1025,7 @@ function automatic ero_test create_target_test(string name, ero_env env);
   ero_test_wr_flood wr_flood;
   ero_test_pool_windowless pool_windowless;
   ero_test_boundaries boundaries;
+  ero_test_burst_ends burst_ends;
   case (name)
     "rx_rate": begin
       rx_rate = new(env);
@@ -945,6 +1050,10 @@ function automatic ero_test create_target_test(string name, ero_env env);
     "boundaries": begin
       boundaries = new(env);
       return boundaries;
+    end
+    "burst_ends": begin
+      burst_ends = new(env);
+      return burst_ends;
     end
     default: return null;
   endcase
