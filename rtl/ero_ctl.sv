@@ -34,6 +34,7 @@ module ero_ctl
 
     // Configuration to the units
     output logic     o_cfg_valid,
+    input  logic     i_cfg_ready,
     output cfg_wr_t  o_cfg,
     output glb_cfg_t o_glb,
 
@@ -129,6 +130,11 @@ module ero_ctl
   logic status_fenced;
   logic status_closed;
   logic status_reported;
+  logic cfg_ready;
+
+  // The units take no configuration write before their init sweeps end, which can be after the
+  // mode table's own sweep, so a commit also waits for them.
+  assign cfg_ready = i_cfg_ready && i_units_init_done;
 
   ero_ctl_mode #(
       .CONNS      (CONNS),
@@ -156,6 +162,7 @@ module ero_ctl
       .o_hold           (mode_hold),
       .o_done           (mode_done),
       .o_cfg_valid      (o_cfg_valid),
+      .i_cfg_ready      (cfg_ready),
       .o_cfg_enabling   (cfg_enabling),
       .o_cfg            (o_cfg)
   );

@@ -41,6 +41,7 @@ module ero_ctl_mode
 
     // Configuration to the units
     output logic    o_cfg_valid,
+    input  logic    i_cfg_ready,     // the receive buffer's configuration queue has room
     output logic    o_cfg_enabling,  // the commit enabled a disabled connection
     output cfg_wr_t o_cfg
 );
@@ -199,7 +200,14 @@ module ero_ctl_mode
             write_hold_r  <= 1'b1;
           end
         end
-        MODE_READ: mode_state_r <= MODE_CHECK;
+        // A commit waits here until the receive buffer can queue its write, so the checks
+        // still see the state that the write meets. Writes are at least 4 cycles apart and only
+        // they fill that queue, so the room seen here is still there three cycles later.
+        MODE_READ: begin
+          if (!mode_commit_r || i_cfg_ready) begin
+            mode_state_r <= MODE_CHECK;
+          end
+        end
         MODE_CHECK: begin
           check_reason_r <= check_reason;
           enabling_r <= !old_entry.enable && stage_r.enable;
@@ -229,7 +237,7 @@ module ero_ctl_mode
             mode_reason_r  <= REFUSE_NONE;
           end
         end
-        default:   mode_state_r <= MODE_IDLE;
+        default: mode_state_r <= MODE_IDLE;
       endcase
     end
   end
@@ -316,8 +324,15 @@ module ero_ctl_mode
       mode_state_r == MODE_CHECK && mode_commit_r && !stage_r.enable &&
       check_reason == REFUSE_NONE |-> !(i_rxcr_valid && i_rxcr_conn == mode_conn_id));
 
-  a_cfg_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_valid |=> !o_cfg_valid);
+  a_cfg_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_valid |-> i_cfg_ready);
+
+  a_commit_waits_for_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_state_r == MODE_READ && mode_commit_r && !i_cfg_ready |=> mode_state_r == MODE_READ);
+
+  a_cfg_four_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_valid |=> !o_cfg_valid [* 3]);
 
   a_guar_never_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,8 +12,9 @@ module ero_rx_buf
     output logic       o_chunk_ready,
     input  rxb_chunk_t i_chunk,
 
-    input logic    i_cfg_valid,
-    input cfg_wr_t i_cfg,
+    input  logic    i_cfg_valid,
+    output logic    o_cfg_ready,
+    input  cfg_wr_t i_cfg,
 
     output logic    o_rxcr_valid,
     input  logic    i_rxcr_ready,
@@ -400,6 +401,7 @@ module ero_rx_buf
       .i_init_valid          (init_conn_valid),
       .i_init_index          (init_conn),
       .i_cfg_valid           (i_cfg_valid),
+      .o_cfg_ready           (o_cfg_ready),
       .i_cfg                 (i_cfg),
       .i_chunk_event_valid   (chunk_event_valid),
       .i_chunk_event_conn    (chunk_event_conn),

@@ -14,8 +14,9 @@ module ero_rx_buf_credit
     input logic                i_init_valid,
     input logic [CONN_A_W-1:0] i_init_index,
 
-    input logic    i_cfg_valid,
-    input cfg_wr_t i_cfg,
+    input  logic    i_cfg_valid,
+    output logic    o_cfg_ready,
+    input  cfg_wr_t i_cfg,
 
     input  logic                i_chunk_event_valid,
     input  logic [CONN_A_W-1:0] i_chunk_event_conn,
@@ -252,6 +253,7 @@ module ero_rx_buf_credit
   assign room_grant = grant_count <= GRANT_COUNT_W'(GRANT_DEPTH - 3 - INFLIGHT_LIMIT);
   assign room_msg = msg_count <= MSG_COUNT_W'(MSG_DEPTH - 2 - INFLIGHT_LIMIT);
   assign room_reset = reset_count <= MSG_COUNT_W'(MSG_DEPTH - 2 - INFLIGHT_LIMIT);
+  assign o_cfg_ready = cfg_push_ready;
 
   ero_rx_buf_admit #(
       .CONNS(CONNS)

@@ -109,6 +109,7 @@ module ero_top
 
   // CONFIGURATION
   logic cfg_valid;
+  logic cfg_ready;  // the receive buffer can queue a configuration write
   cfg_wr_t cfg;
   glb_cfg_t glb;
   logic init_done;
@@ -260,6 +261,7 @@ module ero_top
       .o_chunk_ready(chunk_ready),
       .i_chunk      (chunk),
       .i_cfg_valid  (cfg_valid),
+      .o_cfg_ready  (cfg_ready),
       .i_cfg        (cfg),
       .o_rxcr_valid (rxcr_valid),
       .i_rxcr_ready (i_rxcr_ready),
@@ -717,6 +719,7 @@ module ero_top
       .o_axil_rdata(o_axil_rdata),
       .o_axil_rresp(o_axil_rresp),
       .o_cfg_valid(cfg_valid),
+      .i_cfg_ready(cfg_ready),
       .o_cfg(cfg),
       .o_glb(glb),
       .i_err_valid(err_valid),
@@ -779,6 +782,9 @@ module ero_top
   ) && $stable(
       o_axi_awlen
   ));
+
+  a_cfg_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_valid |-> cfg_ready && init_done);
 
   a_aw_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,6 +30,7 @@ module fv_ero_ctl_bus
     output logic [ 1:0] o_axil_rresp,
 
     output logic     o_cfg_valid,
+    input  logic     i_cfg_ready,
     output cfg_wr_t  o_cfg_seen,   // o_cfg while o_cfg_valid is high, else zero
     output glb_cfg_t o_glb,
 
@@ -93,6 +94,7 @@ module fv_ero_ctl_bus
       .o_axil_rdata     (o_axil_rdata),
       .o_axil_rresp     (o_axil_rresp),
       .o_cfg_valid      (o_cfg_valid),
+      .i_cfg_ready      (i_cfg_ready),
       .o_cfg            (cfg),
       .o_glb            (o_glb),
       .i_err_valid      (i_err_valid),
