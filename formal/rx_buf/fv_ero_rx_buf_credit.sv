@@ -152,6 +152,7 @@ module fv_ero_rx_buf_credit
   assign drain_cells = i_drain_cells;
   assign drain_flush = i_drain_flush;
 
+  logic cfg_ready;
   logic chunk_room;
   logic drain_room;
   logic rxcr_valid;
@@ -173,6 +174,7 @@ module fv_ero_rx_buf_credit
       .i_init_valid          (init_valid),
       .i_init_index          (init_index[1:0]),
       .i_cfg_valid           (cfg_valid),
+      .o_cfg_ready           (cfg_ready),
       .i_cfg                 (cfg),
       .i_chunk_event_valid   (chunk_valid),
       .i_chunk_event_conn    (chunk_conn),
@@ -256,14 +258,14 @@ module fv_ero_rx_buf_credit
       assume (!cfg_valid && !chunk_valid && !drain_valid);
     end
 
-    // Configuration as the mode table commits it: writes at least CFG_GAP cycles apart, G of two
-    // cells or more, G and K locked while enabled, the sum of G within the buffer, and a disable
-    // only once the fence has flushed the lists. An enable comes once the close and every event
-    // of the connection's previous life have been applied, and that life then holds no record
-    // byte. A disable may also meet a grant of it still waiting on rxcr, which the register
-    // block refuses, so the proofs cover that case too.
+    // Configuration as the mode table commits it: writes only with ready and at least CFG_GAP
+    // cycles apart, G of two cells or more, G and K locked while enabled, the sum of G within the
+    // buffer, and a disable only once the fence has flushed the lists. An enable comes once the
+    // close and every event of the connection's previous life have been applied, and that life
+    // then holds no record byte. A disable may also meet a grant of it still waiting on rxcr,
+    // which the register block refuses, so the proofs cover that case too.
     if (cfg_valid) begin
-      assume (cfg_age >= 3'(CFG_GAP - 1));
+      assume (cfg_ready && cfg_age >= 3'(CFG_GAP - 1));
       assume (guar_cells >= 5'd2 && guar_cells <= 5'(TOTAL / CELL_BYTES));
       assume (cap_cells <= 6'(CAP_MAX / CELL_BYTES));
       if (dut.u_credit_check.enabled[cfg_conn]) begin
