@@ -27,6 +27,7 @@ module tb_ero_rx_buf;
   logic chunk_ready;
   rxb_chunk_t chunk;
   logic cfg_valid;
+  logic cfg_ready;
   cfg_wr_t cfg;
   logic rxcr_valid;
   logic rxcr_ready;
@@ -66,6 +67,7 @@ module tb_ero_rx_buf;
       .o_chunk_ready(chunk_ready),
       .i_chunk      (chunk),
       .i_cfg_valid  (cfg_valid),
+      .o_cfg_ready  (cfg_ready),
       .i_cfg        (cfg),
       .o_rxcr_valid (rxcr_valid),
       .i_rxcr_ready (rxcr_ready),
@@ -338,9 +340,9 @@ module tb_ero_rx_buf;
         end
       end
 
-      // configuration writes, four cycles apart
+      // configuration writes, four cycles apart, as the mode commit waits for ready
       cfg_valid <= 1'b0;
-      if (cfgs.size() > 0 && cycle % 4 == 0 && cycle >= cfg_not_before) begin
+      if (cfgs.size() > 0 && cycle % 4 == 0 && cycle >= cfg_not_before && cfg_ready) begin
         cfg_valid <= 1'b1;
         cfg <= cfgs.pop_front();
       end
@@ -2490,12 +2492,14 @@ module tb_ero_rx_buf;
   longint flood_bursts;
   longint flood_stalls;  // cycles a chunk waited at the port during a burst
   longint flood_offered;  // cycles a chunk was offered during a burst
+  longint flood_cfg_held;  // cycles a configuration write waited for the port's ready
   longint flood_emptied_start;
   bit flood_burst;
 
   always @(posedge clk) begin
     if (rst_n && flood_burst && chunk_valid && !chunk_ready) flood_stalls++;
     if (rst_n && flood_burst && chunk_valid) flood_offered++;
+    if (rst_n && flood_burst && cfgs.size() > 0 && !cfg_ready) flood_cfg_held++;
   end
 
   function automatic void pick_conns(int count, ref bit used[int unsigned],
@@ -2708,6 +2712,7 @@ module tb_ero_rx_buf;
           flood_stalls,
           flood_offered
       );
+      summary = $sformatf("%s, configuration writes held %0d cycles", summary, flood_cfg_held);
       summary = $sformatf(
           "%s, %0d reads emptied their list, %0d chunks, %0d grants, %0d cycles",
           summary,
