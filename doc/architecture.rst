@@ -41,7 +41,9 @@ Control flops are reset. RAM contents are not. After reset each unit that
 keeps per-connection or per-context state in RAM runs an init sweep that writes
 every entry (at most ``CONTEXTS`` cycles, all units in parallel) and then
 raises ``o_init_done``. The top ANDs these into the init-done status. No
-stream port asserts ready before init-done. The CRC state table needs no
+stream port asserts ready before init-done, and no mode commit writes to the
+units before it, because some units drop configuration writes that arrive
+during their sweep. The CRC state table needs no
 sweep, because ingress seeds every region before it continues one.
 
 Slices
@@ -331,7 +333,12 @@ while one of its own connection is still in the engine's pipeline. Only a
 configuration write waits for room in the list reset queue. The write side
 takes a reset only as its pipeline advances, which can need room in the chunk
 queue, so a chunk event that waited for the reset queue could close a loop in
-which nothing moves.
+which nothing moves. Configuration writes therefore back up while rxcr is held
+low. They wait in a queue of four, and the buffer tells ``ero_ctl`` whether
+that queue has room (``o_cfg_ready``, the queue's registered ready). The mode
+commit waits for it before its check cycle, three cycles ahead of the write.
+Only configuration writes fill the queue, and no other can come in those
+cycles, so the room is still there when the write arrives.
 
 The engine takes configuration writes at least 4 cycles apart, which the mode
 commit sequence of ``ero_ctl`` always leaves. When the pool holds G, the grant

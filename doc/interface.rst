@@ -633,5 +633,13 @@ REASON    cause
 
 When several causes apply, REASON gives the lowest of them.
 
+A MODE_CMD write gets its response once the command has ended, and BUSY reads
+1 until then, so the next read shows REFUSED and REASON. A commit makes its
+checks and writes the entry to the units only when the receive buffer can
+queue the write. That queue holds four writes. The buffer's credit engine
+takes none of them while it is held up, as it can be while rxcr is held low
+with grants waiting, so the response of a commit can wait as long as rxcr
+does.
+
 A commit that keeps ENABLE set may change every field but the role, G and K.
 An enabled connection's G stays given out until it is disabled.
