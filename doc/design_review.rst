@@ -581,7 +581,8 @@ the sum rule across the disable, an enable right after a retried disable, a
 report that meets a close, flush, disable and enable of its connection, a
 report and a chunk of one list in one cycle, and a full answer queue. Rows
 R6-10 and R6-11 were found later, while the rate and the credit engine were
-measured and read, and have had no such review.
+measured and read, and R6-12 by a unit test of the buffer. None of the three
+has had such a review.
 
 .. list-table::
    :header-rows: 1
@@ -662,3 +663,15 @@ measured and read, and have had no such review.
      - Only a configuration write, the one event that queues a reset, waits
        for room in the reset queue.
      - none (found by reading the RTL; no test queues four resets)
+   * - R6-12
+     - rxcr is held low under traffic while a burst of enables and disables
+       is committed. Grants back up, the write side stalls, list resets fill
+       the reset queue and configuration writes wait for it (R6-11). The
+       buffer's queue of four configuration writes fills, and the next write
+       is lost because the configuration port has no ready. Its enable never
+       grants and a later close is never reported.
+     - high
+     - The buffer gives a registered ready for its configuration queue, and
+       the mode commit waits for it before its checks, so the response of
+       the MODE_CMD write comes later. Commits also wait for init-done.
+     - rx_buf_reset_flood_full (unit test, seeds 1, 2 and 5)
