@@ -674,4 +674,4 @@ has had such a review.
      - The buffer gives a registered ready for its configuration queue, and
        the mode commit waits for it before its checks, so the response of
        the MODE_CMD write comes later. Commits also wait for init-done.
-     - rx_buf_reset_flood_full (unit test, seeds 1, 2 and 5)
+     - unit test rx_buf_reset_flood_full (seeds 1 and 5 fill the queue)
