@@ -217,8 +217,10 @@ with no write mask. Each connection has two byte streams of records, a data
 list and a control list, each a linked list of cells packed across segments
 and PDUs. Writes wait in a short queue that issues to any free bank. A byte
 becomes readable only when its cell's write has issued. A cell is written when
-it fills, at the end of a segment (data list) and at the end of a record
-(control list, for capsule latency). The next
+it fills, at the end of a segment (data list), at the end of a record (control
+list, for capsule latency), at a close or fence marker, and when the next chunk
+in the write side's pipeline is not of the same list, so no byte waits for
+later bytes to become readable. The next
 chunk of a list whose tail cell is partly filled reads the tail back
 (prefetched, with forwarding from the write queue) and rewrites it whole. A
 successor cell is taken from the free-cell FIFO only when a cell fills, and

@@ -229,7 +229,7 @@ package ero_pkg;
   typedef struct packed {
     logic [CREDIT_W-1:0] data_bytes;   // readable and not yet requested, data list
     logic [CREDIT_W-1:0] ctl_bytes;    // same, control list
-    logic                all_arrived;  // every byte of granted credit has arrived
+    logic                all_arrived;  // every byte of granted credit has arrived and is readable
   } rxb_stat_t;
 
   typedef struct packed {
