@@ -83,6 +83,8 @@ The commands of the team's simulator and synthesis tool sit in `tools/` (see
 
 `make test` fails on every run that `dv/known_issues.txt` does not excuse (the
 file's first lines give its format), and on a line there that excuses no run.
+`TEST_ONLY=name,name` runs only the named tests, and `TEST_SEEDS=1-24` runs
+every test on those seeds in place of its own.
 
 ## Results
 
@@ -97,8 +99,8 @@ file's first lines give its format), and on a line there that excuses no run.
 | capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
 | capsule latency, 256 connections of data load | up to 3,464 cycles, limit 24 (missed) | `make test` (top test latency_full) |
 | capsule latency budget per unit | receive buffer at most 4 cycles (row 4); parse 3 (row 2); place 11 from the ready bit to cap (rows 9 and 2) | `make test` (rx_buf_latency, assertion in parse, place unit test) |
-| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows, each then opened at once by exactly the bytes its connection owes, weights (1 to 15) and transmit alignment codes drawn per connection and each payload at a 4 KiB boundary or 1 to 63 bytes past it at even odds (draws of seed 1), QUANTUM at its reset value, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.894 beats a cycle, 0.911 at full size, target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full) |
-| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.737 PDUs a cycle at the top, 0.759 at full size, 0.672 in the unit test (target 0.5) | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp) |
+| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows, each then opened at once by exactly the bytes its connection owes, weights (1 to 15) and transmit alignment codes drawn per connection and each payload at a 4 KiB boundary or 1 to 63 bytes past it at even odds, QUANTUM at its reset value, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.822 to 0.909 beats a cycle, 0.873 to 0.912 at full size, over the draws of seeds 1 to 24 (0.894 and 0.911 on seed 1), target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full), with `TEST_SEEDS=1-24` |
+| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.689 to 0.756 PDUs a cycle at the top, 0.742 to 0.771 at full size, 0.647 to 0.680 in the unit test, over seeds 1 to 24 (0.737, 0.759 and 0.672 on seed 1), target 0.5 | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp), with `TEST_SEEDS=1-24` |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
 | whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +428 ps (period 2,572 ps), netlist +11 ps; 1,211,931 cells, 728,421 um2 | `make synth` |
@@ -134,6 +136,12 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   the receive buffer offers. Every top test whose cap stays ready checks the
   limit and reports a miss as one error after its other checks, so seven
   functional tests and the two latency tests are listed for that error alone.
+  top_random_full meets the limit on seed 1, the one `make test` runs, but
+  not on 11 of seeds 1 to 60 (CAP_SQE, 142 to 665 cycles).
+- While other connections send short control records at one a cycle, a data
+  list's last bytes can stay unreadable, because the ready logic serves
+  control readable events first, and the connection's all-arrived flag waits
+  for them (review case R7-05).
 - Receive rate over 256 connections reaches 0.576 beats a cycle, not one. The
   buffer's input no longer stalls rx much (readable events now merge), and the
   rest is credit: at full size 256 connections share 128 KiB of G and K, so
@@ -152,11 +160,11 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   out (R6-10).
 - While rxcr is held low with more than eight grants waiting, the receive
   buffer takes no close or drained bytes, so fences wait for rxcr (R6-06).
-- Transmit of 4 KiB data PDUs reaches 0.894 (small) and 0.911 (full size)
-  beats a cycle at the top in the tx_rate setup, and 0.936 in the builder's
-  unit test, not one: the emitter takes one chunk a
-  cycle, and every header area, data digest and landing cell a segment
-  touches takes a chunk.
+- Transmit of 4 KiB data PDUs reaches 0.822 to 0.909 (small) and 0.873 to
+  0.912 (full size) beats a cycle at the top in the tx_rate setup over seeds 1
+  to 24, and 0.923 to 0.954 in the builder's unit test, not one: the emitter
+  takes one chunk a cycle, and every header area, data digest and landing
+  cell a segment touches takes a chunk.
 - Fences complete one at a time, so a connection whose host never answers
   its writes or reads holds back the completion (not the stop) of every later
   fence (review case R4-01).
@@ -205,7 +213,7 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   in the last `make synth` (+162 ps in an earlier run of the same planner RTL).
 - Files over about 600 lines of logic, counted as lines that are neither blank
   nor comments: `ero_place` (806, about half of them port connections),
-  `ero_rx_buf_credit` (747), `ero_top` (710, mostly connections),
+  `ero_rx_buf_credit` (744), `ero_top` (712, mostly connections),
   `ero_tx_sched` (620), `ero_tx_intake` (617), `ero_tx_build_plan` (614) and
   `ero_rx_buf_store` (603).
 - Mutants (`dv/mutants.tsv`, deliberate test bugs run on copies): all 30 rows
