@@ -132,6 +132,9 @@ TESTS += top_r2t_wrap:tb_top:dv/tb/tb_top_small.f:1:+test=r2t_wrap,random-start=
 TESTS += top_grant_reenable:tb_top:dv/tb/tb_top_small.f:1,2:+test=grant_reenable,random-start=ero_top
 TESTS += top_kept_grant:tb_top:dv/tb/tb_top_small.f:1,2:+test=kept_grant,random-start=ero_top
 TESTS += top_kept_grant_full:tb_top:dv/tb/tb_top_full.f:1:+test=kept_grant
+# Credit that runs out inside a capsule on G of 128 to 512 with K 0, and a close that cuts such a
+# capsule inside a cell behind a complete H2CData
+TESTS += top_capsule_credit:tb_top:dv/tb/tb_top_small.f:1,2:+test=capsule_credit
 
 # Capsule records across enables of other connections, the capsule descriptor on every beat, and
 # the layout check of raw PDUs

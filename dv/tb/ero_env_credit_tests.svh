@@ -567,12 +567,344 @@ class ero_test_kept_grant extends ero_fence_test;
   endtask
 endclass
 
+// CREDIT RUNNING OUT INSIDE A CAPSULE
+// Target connections with G of 128, 256 and 512 and K 0 receive an H2CData and
+// a CapsuleCmd. The data list never offers the 512 bytes place needs, so it
+// drains only on the all-arrived flag, and the data length puts the byte at
+// which the credit runs out inside the capsule's SQE or in-capsule data. A
+// fourth connection is closed with its capsule cut inside a cell behind a
+// complete H2CData, which must still be placed, and then enabled again.
+class ero_capsule_credit_case;
+  int unsigned conn;
+  int unsigned data_bytes;
+  int unsigned icd_bytes;
+  bit in_sqe;
+  int unsigned boundary;  // capsule byte at which the credit of the round runs out
+  longint unsigned capsule_start;  // stream offset
+  int unsigned capsule_bytes;  // sent, less than PLEN when the close cuts it
+  ero_env_request item;
+endclass
+
+class ero_test_capsule_credit extends ero_fence_test;
+  localparam int unsigned DATA_HEAD = 28;  // H2CData header and digest, no pad
+  localparam int unsigned SQE_START = 8;
+  localparam int unsigned SQE_END = 72;
+  localparam int unsigned ICD_START = 76;
+  localparam int unsigned CLOSE_CONN = 3;
+
+  // A round starts with G of credit and empty lists. The enable's G, the 12 header bytes that
+  // parse frees and each G freed by a full read of the data list end the credit at 12 + j x G,
+  // which is 1,036 for every G used here. A data length of 1,008 - q therefore leaves q bytes of
+  // the capsule inside the credit, and from q = 76 on, the 8 header bytes freed at its parse.
+  localparam int unsigned CREDIT_END = 1036;
+
+  int unsigned guars[3] = '{128, 256, 512};
+  int unsigned checked_cases;
+
+  function new(ero_env env);
+    super.new(env);
+    watchdog = 400_000;
+  endfunction
+
+  local function ero_conn_mode target_mode(int unsigned guar);
+    ero_conn_mode mode = env.new_mode(ROLE_TARGET, guar, 0);
+    mode.ddgst  = 1'b0;
+    mode.rx_pda = 5'd0;
+    return mode;
+  endfunction
+
+  local function void segments(bit whole);
+    env.tcp.size_mode = whole ? SEGMENT_FIXED : SEGMENT_RANDOM;
+    env.tcp.segment_bytes = 1448;
+    env.tcp.segment_min = 1;
+    env.tcp.segment_max = 1448;
+  endfunction
+
+  // An R2T whose one extent starts 16 bytes into a 64-byte block. Its block ends then meet the
+  // cell ends of the data list, which holds the 16-byte descriptor first, so every read that the
+  // all-arrived flag allows ends at a cell end and the credit runs out at the planned byte.
+  local function ero_env_request r2t(int unsigned conn, int unsigned length);
+    ero_work_request request = env.new_request(WR_R2T, conn);
+    ero_env_request item;
+    int tag = env.take_tag();
+    if (tag < 0) begin
+      env.fail("no free context for an R2T");
+      return null;
+    end
+    request.cccid = 16'(env.rng.next32());
+    request.ttag = 16'(tag);
+    request.data_off = env.rng.range(0, 4096);
+    request.data_len = length;
+    request.add_inline_extent((env.host_alloc(length + 64) & ~64'd63) + 64'd16, length);
+    item = env.send(request, conn);
+    env.data_pdus(conn, PDU_H2C_DATA, request.cccid, 16'(tag), request.data_off, length, length,
+                  1'b0, 1'b0, item.follow);
+    return item;
+  endfunction
+
+  // The R2T with one H2CData and the capsule behind it; cut bytes of the capsule are sent,
+  // or all of it for cut 0
+  local function ero_capsule_credit_case send_case(int unsigned conn, int unsigned icd_bytes,
+                                                   bit in_sqe, int unsigned boundary,
+                                                   int unsigned cut = 0);
+    ero_capsule_credit_case item = new();
+    byte unsigned capsule[$];
+    int unsigned data_plen;
+
+    item.conn = conn;
+    item.icd_bytes = icd_bytes;
+    item.in_sqe = in_sqe;
+    item.boundary = boundary;
+    item.data_bytes = CREDIT_END - DATA_HEAD - boundary;
+    item.item = r2t(conn, item.data_bytes);
+    if (item.item == null) return null;
+    data_plen = item.item.follow.size();
+    check(data_plen == DATA_HEAD + item.data_bytes, $sformatf(
+          "connection %0d: H2CData of %0d bytes is %0d bytes long, expected %0d",
+          conn,
+          item.data_bytes,
+          data_plen,
+          DATA_HEAD + item.data_bytes
+          ));
+    item.capsule_start = env.queued(conn) + 64'(data_plen);
+    env.capsule_cmd(conn, 16'(env.rng.next32()), icd_bytes, 1'b0, capsule);
+    check(capsule.size() == ICD_START + icd_bytes && capsule[3] == 8'(ICD_START), $sformatf(
+          "connection %0d: CapsuleCmd with %0d bytes of data has PLEN %0d and PDO %0d",
+          conn,
+          icd_bytes,
+          capsule.size(),
+          capsule[3]
+          ));
+    item.capsule_bytes = (cut == 0) ? capsule.size() : cut;
+    for (int unsigned i = 0; i < item.capsule_bytes; i++) item.item.follow.push_back(capsule[i]);
+    $display("capsule_credit: cycle %0d connection %0d G %0d H2CData %0d bytes at %0d, %s",
+             env.cycle, conn, env.modes[conn].guar, item.data_bytes,
+             item.capsule_start - 64'(data_plen),
+             $sformatf("CapsuleCmd with %0d data bytes at %0d, %0d sent, credit ends at byte %0d",
+                       icd_bytes, item.capsule_start, item.capsule_bytes, boundary));
+    return item;
+  endfunction
+
+  // Credit boundary drawn inside the SQE or, before the header frees, inside the data
+  local function int unsigned draw_boundary(int unsigned guar, bit in_sqe);
+    int unsigned high = (guar > 480) ? 480 : guar - 1;
+    if (in_sqe) return env.rng.range(SQE_START + 1, SQE_END - 1);
+    return env.rng.range(ICD_START, high);
+  endfunction
+
+  local function ero_command find_command(int unsigned conn, bit [15:0] tag);
+    foreach (env.model.commands[i])
+    if (env.model.commands[i].conn == conn && env.model.commands[i].tag == tag)
+      return env.model.commands[i];
+    return null;
+  endfunction
+
+  // Every data byte of the case reached its extents, and the R2T completed
+  local function void expect_placed(ero_capsule_credit_case item, string what);
+    ero_extent extents[$];
+    ero_command command = find_command(item.conn, item.item.request.ttag);
+    longint unsigned written = 0;
+    item.item.request.extents(extents);
+    foreach (extents[i]) begin
+      longint unsigned first = extents[i].address;
+      for (longint unsigned address = first; address < first + 64'(extents[i].length); address++)
+      if (env.memory.written(address)) written++;
+    end
+    check(written == 64'(item.data_bytes), $sformatf(
+          "connection %0d %s: %0d of the %0d H2CData bytes were placed",
+          item.conn,
+          what,
+          written,
+          item.data_bytes
+          ));
+    check(command != null && command.completion_seen, $sformatf(
+          "connection %0d %s: no CAP_H2C_DONE for tag %h", item.conn, what, item.item.request.ttag
+          ));
+  endfunction
+
+  // Capsule bytes at which every granted byte had arrived, as text; counts those in low..high
+  local function string boundaries(ero_capsule_credit_case item, int unsigned low,
+                                   int unsigned high, output int unsigned hits);
+    ero_credit_connection account = env.credit.connection(item.conn);
+    longint unsigned end_offset = item.capsule_start + 64'(item.capsule_bytes);
+    string text = "";
+    hits = 0;
+    foreach (account.drained_at[offset]) begin
+      if (offset <= item.capsule_start || offset > end_offset) continue;
+      if (offset > item.capsule_start + 64'(low) && offset < item.capsule_start + 64'(high)) hits++;
+      text = {text, $sformatf(" %0d", offset - item.capsule_start)};
+    end
+    return text;
+  endfunction
+
+  // The credit ran out where it was meant to, the record reached cap, and G is back
+  local task check_case(ero_capsule_credit_case item);
+    ero_credit_connection account = env.credit.connection(item.conn);
+    int unsigned guar = env.modes[item.conn].guar;
+    int unsigned waited = 0;
+    int unsigned hits;
+    string text;
+
+    if (item.in_sqe) text = boundaries(item, SQE_START, SQE_END, hits);
+    else text = boundaries(item, ICD_START, ICD_START + item.icd_bytes, hits);
+    $display("capsule_credit: connection %0d all granted bytes arrived at capsule bytes%s",
+             item.conn, text);
+    check(hits != 0, $sformatf(
+          "connection %0d: the credit never ran out inside the capsule's %s (at capsule bytes%s)",
+          item.conn,
+          item.in_sqe ? "SQE" : "in-capsule data",
+          text
+          ));
+    expect_placed(item, "after its capsule");
+    check(env.model.connection(item.conn).records.size() == 0, $sformatf(
+          "connection %0d: the CapsuleCmd did not reach cap", item.conn));
+    while (account.window() != longint'(guar) && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(account.window() == longint'(guar), $sformatf(
+          "connection %0d holds %0d bytes of credit when idle, expected G = %0d",
+          item.conn,
+          account.window(),
+          guar
+          ));
+    checked_cases++;
+  endtask
+
+  // One case on each of connections 0 to 2, one after another or all at once
+  local task round(int unsigned icd_bytes, bit in_sqe, bit alone, bit first = 1'b0);
+    ero_capsule_credit_case items[$];
+    segments(alone);
+    for (int unsigned conn = 0; conn < 3; conn++) begin
+      int unsigned boundary = draw_boundary(guars[conn], in_sqe);
+      ero_capsule_credit_case item;
+      if (first && guars[conn] == 512) boundary = 96;
+      item = send_case(conn, icd_bytes, in_sqe, boundary);
+      if (item == null) return;
+      items.push_back(item);
+      if (alone) begin
+        env.wait_settled(60_000);
+        check_case(item);
+      end
+    end
+    if (!alone) begin
+      env.wait_settled(60_000);
+      foreach (items[i]) check_case(items[i]);
+    end
+    env.release_tags();
+  endtask
+
+  // The TCP engine closes after the capsule's first cut bytes. The H2CData before it arrived
+  // whole and must be placed, with its CAP_H2C_DONE, before any fence.
+  local task closed_life(int unsigned guar, bit in_sqe, bit fresh);
+    ero_conn_mode mode = target_mode(guar);
+    ero_capsule_credit_case item;
+    ero_rx_connection source;
+    ero_rx_connection_model state;
+    ero_command command;
+    int unsigned boundary = env.rng.range(
+        in_sqe ? ICD_START : ICD_START + 20, (guar > 480) ? 480 : guar - 1
+    );
+    int unsigned cut;
+    int unsigned done[$];
+    int unsigned waited = 0;
+    longint unsent = 0;  // granted bytes the TCP engine still held at the close
+    bit early = 1'b0;  // the H2CData was all placed before the close
+    bit seen = 1'b0;
+
+    // Cut inside a control cell: the record holds 4 + (cut - 8) bytes in the SQE, cut - 8 in the
+    // data
+    do
+      cut = in_sqe ? env.rng.range(SQE_START + 1, SQE_END - 1) :
+          env.rng.range(ICD_START + 1, boundary);
+    while ((in_sqe ? cut - 4 : cut - 8) % 64 == 0);
+    segments(1'b1);
+    if (fresh) env.enable(CLOSE_CONN, mode);
+    else steps.reopen(CLOSE_CONN, mode);
+    item = send_case(CLOSE_CONN, 4096, in_sqe, boundary, cut);
+    if (item == null) return;
+    wait_accepted(item.item);
+    source = env.tcp.connection(CLOSE_CONN);
+    state  = env.model.connection(CLOSE_CONN);
+    env.tcp.request_close(CLOSE_CONN);
+
+    // Closed with the data placed, before the fence
+    while (waited < 40_000) begin
+      command = find_command(CLOSE_CONN, item.item.request.ttag);
+      if (source.closed && !seen) begin
+        seen   = 1'b1;
+        unsent = source.credit;
+        early  = command != null && command.completion_seen;
+      end
+      if (source.closed && env.rx_source.idle() && env.memory_port.idle() && command != null &&
+          command.completion_seen && state.records.size() == 0)
+        break;
+      env.wait_cycles(1);
+      waited++;
+    end
+    $display("capsule_credit: connection %0d closed after capsule byte %0d with %0d bytes of %s",
+             CLOSE_CONN, cut, unsent, "credit unused");
+    check(source.closed, $sformatf("connection %0d: the close was never sent", CLOSE_CONN));
+    check(unsent > 0, $sformatf(
+          "connection %0d: the close came with all granted bytes sent, not inside the credit",
+          CLOSE_CONN
+          ));
+    check(!early, $sformatf(
+          "connection %0d: the H2CData was all placed before the close, which then had no data to wait for",
+          CLOSE_CONN
+          ));
+    expect_placed(item, "closed inside its capsule");
+    steps.wait_closed(CLOSE_CONN);
+    if (env.total_errors() != 0) return;
+
+    // Fence, pop and disable
+    steps.fence(CLOSE_CONN);
+    steps.take(1, done);
+    check(done.size() == 1, $sformatf("the fence of connection %0d did not complete", CLOSE_CONN));
+    env.release_tags();
+  endtask
+
+  task body();
+    ero_capsule_credit_case item;
+    ero_conn_mode mode;
+
+    env.backpressure(0);
+    start_checks();
+    foreach (guars[conn]) env.enable(conn, target_mode(guars[conn]));
+
+    // On G 512 the first round sends 912 data bytes and a 4 KiB capsule, so the credit runs out
+    // 28 bytes into the capsule's data
+    round(4096, 1'b0, 1'b1, 1'b1);
+    for (int unsigned index = 1; index < 8; index++) begin
+      if (env.total_errors() != 0) return;
+      round((index % 4 < 2) ? 4096 : 1024, index >= 4, index % 2 == 0);
+    end
+    check(checked_cases == 24, $sformatf("%0d of 24 cases checked", checked_cases));
+    if (env.total_errors() != 0) return;
+
+    // Closes inside the capsule's data and inside its SQE, then traffic on a new enable
+    closed_life(512, 1'b0, 1'b1);
+    if (env.total_errors() != 0) return;
+    closed_life(256, 1'b1, 1'b0);
+    if (env.total_errors() != 0) return;
+    mode = target_mode(512);
+    steps.reopen(CLOSE_CONN, mode);
+    segments(1'b0);
+    item = send_case(CLOSE_CONN, 1024, 1'b0, draw_boundary(512, 1'b0));
+    void'(traffic(CLOSE_CONN, 6000));
+    env.wait_settled(60_000);
+    if (item != null) check_case(item);
+    expect_no_entries("at the end");
+  endtask
+endclass
+
 function automatic ero_test create_credit_test(string name, ero_env env);
   ero_test_credit_tail credit_tail;
   ero_test_h2c_range h2c_range;
   ero_test_r2t_wrap r2t_wrap;
   ero_test_grant_reenable grant_reenable;
   ero_test_kept_grant kept_grant;
+  ero_test_capsule_credit capsule_credit;
   case (name)
     "credit_tail": begin
       credit_tail = new(env);
@@ -593,6 +925,10 @@ function automatic ero_test create_credit_test(string name, ero_env env);
     "kept_grant": begin
       kept_grant = new(env);
       return kept_grant;
+    end
+    "capsule_credit": begin
+      capsule_credit = new(env);
+      return capsule_credit;
     end
     default: return null;
   endcase
