@@ -571,7 +571,8 @@ endclass
 // Target connections with G of 128, 256 and 512 and K 0 receive an H2CData and
 // a CapsuleCmd. The data list never offers the 512 bytes place needs, so it
 // drains only on the all-arrived flag, and the data length puts the byte at
-// which the credit runs out inside the capsule's SQE or in-capsule data. A
+// which the credit runs out inside the capsule's SQE or in-capsule data, or
+// inside an H2CTermReq for the exception queue in place of the capsule. A
 // fourth connection is closed with its capsule cut inside a cell behind a
 // complete H2CData, which must still be placed, and then enabled again.
 class ero_capsule_credit_case;
@@ -579,6 +580,7 @@ class ero_capsule_credit_case;
   int unsigned data_bytes;
   int unsigned icd_bytes;
   bit in_sqe;
+  bit raw;  // an H2CTermReq in place of the capsule
   int unsigned boundary;  // capsule byte at which the credit of the round runs out
   longint unsigned capsule_start;  // stream offset
   int unsigned capsule_bytes;  // sent, less than PLEN when the close cuts it
@@ -591,6 +593,8 @@ class ero_test_capsule_credit extends ero_fence_test;
   localparam int unsigned SQE_END = 72;
   localparam int unsigned ICD_START = 76;
   localparam int unsigned CLOSE_CONN = 3;
+  localparam int unsigned TERM_DATA = 152;  // longest H2CTermReq data
+  localparam int unsigned TERM_PLEN = 24 + TERM_DATA;
 
   // A round starts with G of credit and empty lists. The enable's G, the 12 header bytes that
   // parse frees and each G freed by a full read of the data list end the credit at 12 + j x G,
@@ -646,7 +650,7 @@ class ero_test_capsule_credit extends ero_fence_test;
   // or all of it for cut 0
   local function ero_capsule_credit_case send_case(int unsigned conn, int unsigned icd_bytes,
                                                    bit in_sqe, int unsigned boundary,
-                                                   int unsigned cut = 0);
+                                                   int unsigned cut = 0, bit raw = 1'b0);
     ero_capsule_credit_case item = new();
     byte unsigned capsule[$];
     int unsigned data_plen;
@@ -654,6 +658,7 @@ class ero_test_capsule_credit extends ero_fence_test;
     item.conn = conn;
     item.icd_bytes = icd_bytes;
     item.in_sqe = in_sqe;
+    item.raw = raw;
     item.boundary = boundary;
     item.data_bytes = CREDIT_END - DATA_HEAD - boundary;
     item.item = r2t(conn, item.data_bytes);
@@ -667,27 +672,44 @@ class ero_test_capsule_credit extends ero_fence_test;
           DATA_HEAD + item.data_bytes
           ));
     item.capsule_start = env.queued(conn) + 64'(data_plen);
-    env.capsule_cmd(conn, 16'(env.rng.next32()), icd_bytes, 1'b0, capsule);
-    check(capsule.size() == ICD_START + icd_bytes && capsule[3] == 8'(ICD_START), $sformatf(
-          "connection %0d: CapsuleCmd with %0d bytes of data has PLEN %0d and PDO %0d",
-          conn,
-          icd_bytes,
-          capsule.size(),
-          capsule[3]
-          ));
+    if (raw) begin
+      ero_pdu pdu = new(PDU_H2C_TERM_REQ);
+      pdu.fes = 16'(env.rng.range(1, 6));
+      pdu.fei = env.rng.next32();
+      env.rng.fill(pdu.data, TERM_DATA);
+      pdu.encode(capsule);
+      check(capsule.size() == TERM_PLEN, $sformatf(
+            "connection %0d: H2CTermReq with %0d data bytes has PLEN %0d, expected %0d",
+            conn,
+            TERM_DATA,
+            capsule.size(),
+            TERM_PLEN
+            ));
+    end else env.capsule_cmd(conn, 16'(env.rng.next32()), icd_bytes, 1'b0, capsule);
+    if (!raw)
+      check(capsule.size() == ICD_START + icd_bytes && capsule[3] == 8'(ICD_START), $sformatf(
+            "connection %0d: CapsuleCmd with %0d bytes of data has PLEN %0d and PDO %0d",
+            conn,
+            icd_bytes,
+            capsule.size(),
+            capsule[3]
+            ));
     item.capsule_bytes = (cut == 0) ? capsule.size() : cut;
     for (int unsigned i = 0; i < item.capsule_bytes; i++) item.item.follow.push_back(capsule[i]);
     $display("capsule_credit: cycle %0d connection %0d G %0d H2CData %0d bytes at %0d, %s",
              env.cycle, conn, env.modes[conn].guar, item.data_bytes,
              item.capsule_start - 64'(data_plen),
-             $sformatf("CapsuleCmd with %0d data bytes at %0d, %0d sent, credit ends at byte %0d",
-                       icd_bytes, item.capsule_start, item.capsule_bytes, boundary));
+             $sformatf("%s of %0d bytes at %0d, %0d sent, credit ends at byte %0d",
+                       raw ? "H2CTermReq" : "CapsuleCmd", capsule.size(), item.capsule_start,
+                       item.capsule_bytes, boundary));
     return item;
   endfunction
 
-  // Credit boundary drawn inside the SQE or, before the header frees, inside the data
-  local function int unsigned draw_boundary(int unsigned guar, bit in_sqe);
+  // Credit boundary drawn inside the SQE or, before the header frees, inside the data. A raw
+  // record keeps every byte of its PDU, so none is freed.
+  local function int unsigned draw_boundary(int unsigned guar, bit in_sqe, bit raw = 1'b0);
     int unsigned high = (guar > 480) ? 480 : guar - 1;
+    if (raw) return env.rng.range(5, (guar > TERM_PLEN) ? TERM_PLEN - 1 : guar - 1);
     if (in_sqe) return env.rng.range(SQE_START + 1, SQE_END - 1);
     return env.rng.range(ICD_START, high);
   endfunction
@@ -745,19 +767,22 @@ class ero_test_capsule_credit extends ero_fence_test;
     int unsigned hits;
     string text;
 
-    if (item.in_sqe) text = boundaries(item, SQE_START, SQE_END, hits);
+    if (item.raw) text = boundaries(item, 4, TERM_PLEN, hits);
+    else if (item.in_sqe) text = boundaries(item, SQE_START, SQE_END, hits);
     else text = boundaries(item, ICD_START, ICD_START + item.icd_bytes, hits);
-    $display("capsule_credit: connection %0d all granted bytes arrived at capsule bytes%s",
-             item.conn, text);
+    $display("capsule_credit: connection %0d all granted bytes arrived at %s bytes%s", item.conn,
+             item.raw ? "H2CTermReq" : "CapsuleCmd", text);
     check(hits != 0, $sformatf(
-          "connection %0d: the credit never ran out inside the capsule's %s (at capsule bytes%s)",
+          "connection %0d: the credit never ran out inside the %s (at PDU bytes%s)",
           item.conn,
-          item.in_sqe ? "SQE" : "in-capsule data",
+          item.raw ? "H2CTermReq" : item.in_sqe ? "capsule's SQE" : "capsule's data",
           text
           ));
     expect_placed(item, "after its capsule");
     check(env.model.connection(item.conn).records.size() == 0, $sformatf(
           "connection %0d: the CapsuleCmd did not reach cap", item.conn));
+    check(env.model.connection(item.conn).raw_records.size() == 0, $sformatf(
+          "connection %0d: the H2CTermReq did not reach the exception queue", item.conn));
     while (account.window() != longint'(guar) && waited < 2000) begin
       env.wait_cycles(1);
       waited++;
@@ -772,14 +797,14 @@ class ero_test_capsule_credit extends ero_fence_test;
   endtask
 
   // One case on each of connections 0 to 2, one after another or all at once
-  local task round(int unsigned icd_bytes, bit in_sqe, bit alone, bit first = 1'b0);
+  local task round(int unsigned icd_bytes, bit in_sqe, bit alone, bit first = 1'b0, bit raw = 1'b0);
     ero_capsule_credit_case items[$];
     segments(alone);
     for (int unsigned conn = 0; conn < 3; conn++) begin
-      int unsigned boundary = draw_boundary(guars[conn], in_sqe);
+      int unsigned boundary = draw_boundary(guars[conn], in_sqe, raw);
       ero_capsule_credit_case item;
       if (first && guars[conn] == 512) boundary = 96;
-      item = send_case(conn, icd_bytes, in_sqe, boundary);
+      item = send_case(conn, icd_bytes, in_sqe, boundary, 0, raw);
       if (item == null) return;
       items.push_back(item);
       if (alone) begin
@@ -879,7 +904,13 @@ class ero_test_capsule_credit extends ero_fence_test;
       if (env.total_errors() != 0) return;
       round((index % 4 < 2) ? 4096 : 1024, index >= 4, index % 2 == 0);
     end
-    check(checked_cases == 24, $sformatf("%0d of 24 cases checked", checked_cases));
+
+    // A raw record in place of the capsule, alone and beside the others
+    for (int unsigned index = 0; index < 2; index++) begin
+      if (env.total_errors() != 0) return;
+      round(0, 1'b0, index == 0, 1'b0, 1'b1);
+    end
+    check(checked_cases == 30, $sformatf("%0d of 30 cases checked", checked_cases));
     if (env.total_errors() != 0) return;
 
     // Closes inside the capsule's data and inside its SQE, then traffic on a new enable
