@@ -662,7 +662,8 @@ has had such a review.
      - high
      - Only a configuration write, the one event that queues a reset, waits
        for room in the reset queue.
-     - none (found by reading the RTL; no test queues four resets)
+     - unit test rx_buf_reset_flood_full (the reset queue fills while rxcr
+       is held low; it hangs without the fix)
    * - R6-12
      - rxcr is held low under traffic while a burst of enables and disables
        is committed. Grants back up, the write side stalls, list resets fill
@@ -675,3 +676,80 @@ has had such a review.
        the mode commit waits for it before its checks, so the response of
        the MODE_CMD write comes later. Commits also wait for init-done.
      - unit test rx_buf_reset_flood_full (seeds 1 and 5 fill the queue)
+
+All-arrived flag and the readable end
+-------------------------------------
+
+The all-arrived flag now carries the list positions it refers to (see the
+receive buffer in the architecture). The change was read by a reviewer who had
+no part in it, against the interface and the receive buffer and place sections
+of this document, without the RTL. The reviewer also worked, without finding a
+fault: the wrap of the stream positions, an enable that grants nothing, a
+merged arrival and free, the status port's two cycles, a rewind report, a
+fence, flush, disable and enable, and the cut of a burst at an older arrived
+end. R7-05 was found by the unit test of the flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 7 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R7-01
+     - Under the 256-connection load a grant leaves rxcr before the bytes of
+       the previous one have arrived. The message that raises the flag once
+       all have arrived reaches the ready logic while the data list's readable
+       end is still 256 bytes short, and place ends a burst inside a block at
+       a byte that was never the last granted byte with all credit arrived.
+     - medium
+     - Each chunk event carries the sum of the two lists' write positions
+       after its chunk, and the message that raises the flag keeps it. The
+       flag counts only while the two readable positions add up to it.
+     - top test burst_ends_full, unit test rx_buf_arrived, the status check
+       in every rx_buf unit phase, top test wr_cap seed 9
+   * - R7-02
+     - A target connection with G 512 and K 0 holds the last 416 bytes of an
+       H2CData (need 512) when a CapsuleCmd with in-capsule data runs out of
+       credit 32 bytes into its second control cell. If that cell were written
+       only when it fills or the record ends, the readable sum would never
+       reach the arrived end, and the connection would stop.
+     - none
+     - None needed. The write side also writes a partly filled tail cell when
+       the run of chunks of its list ends, at a close and at a fence, so once
+       nothing more can arrive every list is readable to its write position.
+       The architecture now says so.
+     - top test capsule_credit (credit that runs out inside the SQE, the
+       in-capsule data or a raw record at G 128, 256 and 512, and a close
+       that cuts such a capsule)
+   * - R7-03
+     - A grant lowers the flag, but its message waits behind other messages
+       while bytes of the grant become readable, so the flag is still set with
+       an older arrived end.
+     - low
+     - None needed. The readable sum has passed the arrived end, so the flag
+       does not count. An assertion in the ready logic checks that no readable
+       position passes the arrived end while the flag is set, which holds while
+       the message path is shorter than the path of the granted bytes.
+     - assertion a_readable_within_arrived in every rx_buf and top test
+   * - R7-04
+     - An enable finds the pool empty and grants nothing, so the flag stays
+       set from the previous life.
+     - low
+     - None needed. Nothing has arrived since, so the readable positions still
+       add up to the arrived end of that life, and the first grant lowers the
+       flag.
+     - none
+   * - R7-05
+     - Other connections send short control records at one a cycle. The ready
+       logic serves control readable events ahead of data ones, so a data
+       list's last bytes stay unreadable while the records keep coming, and
+       the connection's all-arrived flag does not count until they stop.
+     - low
+     - None. Control events go first for capsule latency, and such a run of
+       records takes all of rx, so no data arrives meanwhile. Listed in the
+       known issues.
+     - unit test rx_buf_arrived stops its record load 8 to 80 cycles after
+       the last chunk

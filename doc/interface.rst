@@ -181,8 +181,9 @@ Data PDUs of one context must arrive in order: DATAO must equal the context's
 next expected offset (its first offset plus the DATAL of the PDUs before).
 Data of a PDU whose data digest turns out wrong is placed, and so is later data
 of a failed command. The command's completion then carries ``CS_FAILED``.
-A PDU cut short by the close flag produces nothing beyond the bytes already
-placed or passed on. Raw types get only the layout check of the common header
+A PDU cut short by the close flag produces nothing beyond its bytes that
+reached the receive buffer before the close. Those are still placed or passed
+on, so a CAP_SQE cut after its first fragment ends without a last fragment. Raw types get only the layout check of the common header
 (HLEN, PDO, PLEN and the digest flags must describe a possible layout); their
 digests are not checked.
 
