@@ -93,8 +93,8 @@ every test on those seeds in place of its own.
 | ingress, 4 KiB and 128 KiB data PDUs in 1,448-byte segments, both digests | 1.0000 beats a cycle, no stall | `make test` (rx_ingress unit test) |
 | ingress, back-to-back 28-byte CapsuleResp with header digest | 1.77 PDUs a cycle | `make test` (rx_ingress unit test) |
 | place alone, back-to-back short capsules | 1.28 to 1.33 capsules a cycle | `make test` (place unit test) |
-| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.576 beats a cycle, target one (missed), and below the 0.578 reached before the list rewind; credit, not the buffer, leaves rx idle | `make test` (top test rx_rate_full) |
-| receive, back-to-back 28-byte CapsuleResp with header digest: 125 on each of 16 initiator connections (2,000, of which 320 close a context), G 8,192 bytes and K 0, 1,448-byte segments of randomly drawn connections sent whenever credit allows, cap and rxcr always ready, between the 10% and 90% marks | 0.983 PDUs a cycle on rx and 0.976 on cap, target one (missed) | `make test` (top test rx_resp_rate_full) |
+| receive, both digests, 4 KiB and 128 KiB data PDUs, 1,448-byte segments over 256 connections, no host backpressure | 0.572 to 0.585 beats a cycle over seeds 1 to 24 (0.584 on seed 1), target one (missed); credit, not the buffer, leaves rx idle | `make test` (top test rx_rate_full), with `TEST_SEEDS=1-24` |
+| receive, back-to-back 28-byte CapsuleResp with header digest: 125 on each of 16 initiator connections (2,000, of which 320 close a context), G 8,192 bytes and K 0, 1,448-byte segments of randomly drawn connections sent whenever credit allows, cap and rxcr always ready, between the 10% and 90% marks | 0.818 to 1.040 PDUs a cycle on rx and 0.815 to 1.028 on cap over the draws of seeds 1 to 24 (0.983 and 0.976 on seed 1), one or more on both in one draw, target one (missed) | `make test` (top test rx_resp_rate_full), with `TEST_SEEDS=1-24` |
 | receive, one connection's write responses and reads withheld | others' rate 0.0% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
 | capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
 | capsule latency, 256 connections of data load | up to 3,464 cycles, limit 24 (missed) | `make test` (top test latency_full) |
@@ -107,7 +107,7 @@ every test on those seeds in place of its own.
 | paths from the reset input `i_rst_n` alone, in the same run | netlist +736 ps (to the scheduler's queued flags); the estimate's listed paths from `i_rst_n` +376 ps or more at its period of 2,572 ps | `make synth` (`reset_worst_slack_ps`) |
 | worst netlist slack per unit inside the whole design | tx_build +11, parse +207, place +215, ingress +352, tx_sched +358, rx_buf +392, ctl +406, top +520, intake +536, crc +950, merges +1,577 or more (ps) | `make synth` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
-| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, and no grant after a disable (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
+| receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, no grant after a disable, and a message that raises all-arrived carries the list positions of the connection's newest chunk event (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30), all-arrived raised after record bytes (step 33); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
 
 The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
 
@@ -142,22 +142,20 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   list's last bytes can stay unreadable, because the ready logic serves
   control readable events first, and the connection's all-arrived flag waits
   for them (review case R7-05).
-- Receive rate over 256 connections reaches 0.576 beats a cycle, not one. The
-  buffer's input no longer stalls rx much (readable events now merge), and the
-  rest is credit: at full size 256 connections share 128 KiB of G and K, so
-  most can't hold credit for a whole 1,448-byte segment and the TCP engine
-  model often has nothing to send. Back-to-back CapsuleResp pass at 0.983 a
-  cycle, below one. A list read to its end inside a cell is rewound through a
-  cycle of the buffer's write side. Where the write side has no cycle without
-  a chunk (rx at one beat a cycle), each such read costs one rx beat once the
-  queues before the buffer are full (review case R6-04); at rx_rate_full's
-  load it costs nothing measurable. The rewind still lowered rx_rate_full from
-  0.5779 to 0.5757 beats a cycle (seed 1), because the bytes it frees are
-  granted alone and the TCP engine model sends each such grant as a short
-  segment; the test's floor check at 0.5779 fails and is listed. Holding
-  grants under a cell reached 0.5789, within the spread between seeds, but let
-  place end a burst inside a block before the last granted byte, and was taken
-  out (R6-10).
+- Receive rate over 256 connections reaches 0.572 to 0.585 beats a cycle
+  over seeds 1 to 24, not one. The buffer's input no longer stalls rx much
+  (readable events now merge), and the rest is credit: at full size 256
+  connections share 128 KiB of G and K, so most can't hold credit for a whole
+  1,448-byte segment and the TCP engine model often has nothing to send.
+  Back-to-back CapsuleResp pass at 0.818 to 1.040 a cycle on rx over the
+  draws of seeds 1 to 24 (0.983 on seed 1), one or more on rx and cap in only
+  one draw. A list read to its end inside a cell is
+  rewound through a cycle of the buffer's write side. Where the write side has
+  no cycle without a chunk (rx at one beat a cycle), each such read costs one
+  rx beat once the queues before the buffer are full (review case R6-04); at
+  rx_rate_full's load it costs nothing measurable. The bytes a rewind frees
+  are granted alone, and the TCP engine model sends each such grant as a
+  short segment.
 - While rxcr is held low with more than eight grants waiting, the receive
   buffer takes no close or drained bytes, so fences wait for rxcr (R6-06).
 - Transmit of 4 KiB data PDUs reaches 0.822 to 0.909 (small) and 0.873 to
