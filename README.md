@@ -97,7 +97,7 @@ every test on those seeds in place of its own.
 | receive, back-to-back 28-byte CapsuleResp with header digest: 125 on each of 16 initiator connections (2,000, of which 320 close a context), G 8,192 bytes and K 0, 1,448-byte segments of randomly drawn connections sent whenever credit allows, cap and rxcr always ready, between the 10% and 90% marks | 0.818 to 1.040 PDUs a cycle on rx and 0.815 to 1.028 on cap over the draws of seeds 1 to 24 (0.983 and 0.976 on seed 1), one or more on both in one draw, target one (missed) | `make test` (top test rx_resp_rate_full), with `TEST_SEEDS=1-24` |
 | receive, one connection's write responses and reads withheld | others' rate 0.0% against the run without the stall (limit -5%); write responses within 361 cycles (limit 400) | `make test` (top test host_stall_full) |
 | capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
-| capsule latency, 256 connections of data load | up to 3,464 cycles, limit 24 (missed) | `make test` (top test latency_full) |
+| capsule latency, 256 connections of data load | up to 3,109 cycles on seed 1, and up to 4,365 over seeds 1 to 24, limit 24 (missed) | `make test` (top test latency_full), with `TEST_SEEDS=1-24` |
 | capsule latency budget per unit | receive buffer at most 4 cycles (row 4); parse 3 (row 2); place 11 from the ready bit to cap (rows 9 and 2) | `make test` (rx_buf_latency, assertion in parse, place unit test) |
 | transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows, each then opened at once by exactly the bytes its connection owes, weights (1 to 15) and transmit alignment codes drawn per connection and each payload at a 4 KiB boundary or 1 to 63 bytes past it at even odds, QUANTUM at its reset value, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.822 to 0.909 beats a cycle, 0.873 to 0.912 at full size, over the draws of seeds 1 to 24 (0.894 and 0.911 on seed 1), target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full), with `TEST_SEEDS=1-24` |
 | transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.689 to 0.756 PDUs a cycle at the top, 0.742 to 0.771 at full size, 0.647 to 0.680 in the unit test, over seeds 1 to 24 (0.737, 0.759 and 0.672 on seed 1), target 0.5 | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp), with `TEST_SEEDS=1-24` |
@@ -130,8 +130,8 @@ Failing tests are listed in `dv/known_issues.txt`, each with the failure it
 is expected to show and the reason. Missed targets, limits and weaknesses:
 
 - Capsule latency misses its 24-cycle limit: 30 to 41 cycles on an idle
-  engine, 71 for back-to-back short capsules, and up to 3,464 cycles under the
-  256-connection data load. Ingress and parse take more than their rows of the
+  engine, 71 for back-to-back short capsules, and up to 4,365 cycles under the
+  256-connection data load (seeds 1 to 24). Ingress and parse take more than their rows of the
   budget, and place does not yet read control lists without a status, which
   the receive buffer offers. Every top test whose cap stays ready checks the
   limit and reports a miss as one error after its other checks, so seven
