@@ -753,3 +753,72 @@ end. R7-05 was found by the unit test of the flag.
        known issues.
      - unit test rx_buf_arrived stops its record load 8 to 80 cycles after
        the last chunk
+
+Configuration ready and the commit wait
+---------------------------------------
+
+The configuration ready of the receive buffer and the mode commit that waits
+for it (R6-12) were read by a reviewer who had no part in them, against the
+interface and the credit engine, reset and fencing sections of this document,
+without the RTL. The reviewer also worked, without finding a fault: the room
+left at the write, the spacing of configuration writes, a refused disable
+(REASON 9) retried while rxcr is held low, a write to another register while a
+commit waits, a close or fence of the connection during the wait, a reset
+during the wait, the init sweep, and a long run of enables and disables. None
+of the faults below has a fix yet. R8-01 was possible before the wait as well,
+since the configuration queue already held writes after their response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 7 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R8-01
+     - rxcr is held low and C's enable waits in the buffer's configuration
+       queue after its response. Firmware fences C, and the marker sets C's
+       marker bit before the enable is taken. The enable waits for the marker
+       event and then clears the bit with its list reset, so C's flush waits
+       for ever, and every later fence with it. A close of C sent at once by
+       the TCP engine goes ahead of the enable in the same way, and G is then
+       granted after CLOSED and never retired.
+     - high
+     - None yet. A commit would end only once the buffer reports its write
+       applied and the list reset taken by the write side, with the response,
+       BUSY and marks of the connection held until then. Listed in the known
+       issues.
+     - none (found by reading the documents)
+   * - R8-02
+     - A commit waits for rxcr, and every register write waits behind its
+       response. ERR_POP can't be written, so the error log fills and later
+       reports are dropped, and a FENCE write waits as long as rxcr.
+     - medium
+     - None yet. The MODE_CMD write would be answered at once and BUSY
+       polled, with writes to the mode registers waiting while BUSY and FENCE
+       only from the check to the end of the command. Listed in the known
+       issues.
+     - none (found by reading the documents)
+   * - R8-03
+     - A fatal event of C in the cycle after the check of a commit that keeps
+       ENABLE set marks C, and the new modes reach the units after the mark.
+     - low
+     - None yet. REASON 8 would be tested again in the write cycle.
+     - none
+   * - R8-04
+     - An enable written right after reset, or after rxcr has filled the
+       configuration queue, is granted later than 48 cycles after its
+       MODE_CMD write. No document gives the cycles from that write to the
+       configuration write.
+     - low
+     - None yet. The bound holds from a commit that finds INIT_DONE set and
+       the queue with room.
+     - none
+   * - R8-05
+     - A reset while a commit waits leaves its MODE_CMD write without a
+       response, which the interface does not state.
+     - low
+     - None yet.
+     - none

@@ -158,6 +158,11 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   short segment.
 - While rxcr is held low with more than eight grants waiting, the receive
   buffer takes no close or drained bytes, so fences wait for rxcr (R6-06).
+- A mode commit waits while the receive buffer's configuration queue is full,
+  which it can be while rxcr is held low, and every register write waits
+  behind it (R8-02). An enable that still waits in that queue after its
+  response can be overtaken by a fence or close of the same connection, which
+  can stop every later fence (R8-01, found by review; no test reaches it).
 - Transmit of 4 KiB data PDUs reaches 0.822 to 0.909 (small) and 0.873 to
   0.912 (full size) beats a cycle at the top in the tx_rate setup over seeds 1
   to 24, and 0.923 to 0.954 in the builder's unit test, not one: the emitter
