@@ -2870,6 +2870,17 @@ module tb_ero_rx_buf;
   endtask
 
   // RESULT
+  // A phase that runs alone ends the test: FAIL with its error count, or PASS with its summary.
+  task automatic finish_alone(string phase, string summary, string fail_detail, int seed);
+    if (model.errors != 0) begin
+      $display("FAIL %s %s: %0d errors%s, seed %0d", NAME, phase, model.errors,
+               fail_detail == "" ? "" : {", ", fail_detail}, seed);
+      $fatal(1, "failed");
+    end
+    $display("PASS %s %s: %s, seed %0d", NAME, phase, summary, seed);
+    $finish;
+  endtask
+
   initial begin
     int seed;
     int unsigned conns[$];
@@ -2909,36 +2920,31 @@ module tb_ero_rx_buf;
       do_reset(4);
       run_latency_bank();
       if (latency_worst_load > latency_worst) latency_worst = latency_worst_load;
-      if (model.errors != 0) begin
-        $display("FAIL %s latency: %0d errors, seed %0d", NAME, model.errors, seed);
-        $fatal(1, "failed");
-      end
-      $display("PASS %s latency: %0d records, worst %0d cycles (limit %0d), seed %0d", NAME,
-               latency_records, latency_worst, BUFFER_LATENCY, seed);
-      $finish;
+      finish_alone("latency", $sformatf(
+                   "%0d records, worst %0d cycles (limit %0d)",
+                   latency_records,
+                   latency_worst,
+                   BUFFER_LATENCY
+                   ), "", seed);
     end
 
     // The all-arrived case runs alone, as a test of its own.
     if ($test$plusargs("arrived")) begin
       run_arrived();
-      if (model.errors != 0) begin
-        $display("FAIL %s all arrived: %0d errors, %0d of %0d rounds and %0d of %0d %s, seed %0d",
-                 NAME, model.errors, arrived_early_rounds, arrived_rounds, arrived_early,
-                 arrived_checks, "statuses showed the flag ahead of the lists", seed);
-        $fatal(1, "failed");
-      end
-      $display("PASS %s all arrived: %0d rounds, %0d statuses with the flag checked, seed %0d",
-               NAME, arrived_rounds, arrived_checks, seed);
-      $finish;
+      finish_alone("all arrived", $sformatf(
+                   "%0d rounds, %0d statuses with the flag checked", arrived_rounds, arrived_checks
+                   ), $sformatf(
+                   "%0d of %0d rounds and %0d of %0d statuses showed the flag ahead of the lists",
+                   arrived_early_rounds,
+                   arrived_rounds,
+                   arrived_early,
+                   arrived_checks
+                   ), seed);
     end
 
     // The list reset flood runs alone, as a test of its own.
     if ($test$plusargs("reset_flood")) begin
       run_reset_flood();
-      if (model.errors != 0) begin
-        $display("FAIL %s reset flood: %0d errors, seed %0d", NAME, model.errors, seed);
-        $fatal(1, "failed");
-      end
       summary = $sformatf(
           "%0d enables in %0d bursts, chunks held in %0d of %0d cycles offered in bursts",
           flood_enables,
@@ -2955,25 +2961,20 @@ module tb_ero_rx_buf;
           grants_seen,
           cycle
       );
-      $display("PASS %s reset flood: %s, seed %0d", NAME, summary, seed);
-      $finish;
+      finish_alone("reset flood", summary, "", seed);
     end
 
     // The kept grant case runs alone, as a test of its own.
     if ($test$plusargs("kept_grant")) begin
       run_kept_grant();
-      if (model.errors != 0) begin
-        $display("FAIL %s kept grant: %0d errors, seed %0d", NAME, model.errors, seed);
-        $fatal(1, "failed");
-      end
       summary = "";
       foreach (kept_bytes[index]) begin
         if (index == 0) summary = $sformatf("%0d", kept_bytes[index]);
         else summary = $sformatf("%s, %0d", summary, kept_bytes[index]);
       end
-      $display("PASS %s kept grant: %0d cases, kept grants of %s bytes retired, seed %0d", NAME,
-               kept_bytes.size(), summary, seed);
-      $finish;
+      finish_alone("kept grant", $sformatf(
+                   "%0d cases, kept grants of %s bytes retired", kept_bytes.size(), summary), "",
+                   seed);
     end
 
     if (FULL) run_throughput();
