@@ -616,8 +616,15 @@ module ero_tx_build_plan
     end
   end
 
+  // Both fenced bits are looked up ahead of the load decision, which settles late in the cycle.
+  logic fenced_next;
+  logic fenced_planned;
+
+  assign fenced_next    = i_fenced[f_conn_r[CONN_W-1:0]];
+  assign fenced_planned = i_fenced[p_conn_r[CONN_W-1:0]];
+
   always_ff @(posedge i_clk) begin
-    p_fenced_r <= i_fenced[load?f_conn_r[CONN_W-1:0] : p_conn_r[CONN_W-1:0]];
+    p_fenced_r <= load ? fenced_next : fenced_planned;
     if (load) begin
       p_conn_r <= f_conn_r;
       p_entry_r <= f_entry_r;

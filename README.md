@@ -103,9 +103,9 @@ every test on those seeds in place of its own.
 | transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.689 to 0.756 PDUs a cycle at the top, 0.742 to 0.771 at full size, 0.647 to 0.680 in the unit test, over seeds 1 to 24 (0.737, 0.759 and 0.672 on seed 1), target 0.5 | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp), with `TEST_SEEDS=1-24` |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
-| whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +428 ps (period 2,572 ps), netlist +11 ps; 1,211,931 cells, 728,421 um2 | `make synth` |
-| paths from the reset input `i_rst_n` alone, in the same run | netlist +736 ps (to the scheduler's queued flags); the estimate's listed paths from `i_rst_n` +376 ps or more at its period of 2,572 ps | `make synth` (`reset_worst_slack_ps`) |
-| worst netlist slack per unit inside the whole design | tx_build +11, parse +207, place +215, ingress +352, tx_sched +358, rx_buf +392, ctl +406, top +520, intake +536, crc +950, merges +1,577 or more (ps) | `make synth` |
+| whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +376 ps (period 2,624 ps), netlist +87 ps; 1,227,851 cells, 729,680 um2 | `make synth` |
+| paths from the reset input `i_rst_n` alone, in the same run | netlist +731 ps (to the receive buffer's read aligner); the estimate's listed paths from `i_rst_n` +463 ps or more at its period of 2,624 ps | `make synth` (`reset_worst_slack_ps`) |
+| worst netlist slack per unit inside the whole design | tx_build +87, ingress +163, rx_buf +247, tx_sched +271, parse +274, top +452, ctl +464, place +471, intake +547, crc +853, merges +1,670 or more (ps) | `make synth` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
 | receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, no grant after a disable, and a message that raises all-arrived carries the list positions of the connection's newest chunk event (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30), all-arrived raised after record bytes (step 33); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
 
@@ -113,16 +113,13 @@ The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
 
 | start | end | slack (ps) |
 | --- | --- | --- |
-| `u_tx_build/u_plan.p_state_r[149]` | `u_tx_build/u_plan.p_fenced_r` | 11.3 |
-| `u_tx_build/u_plan.p_state_r[149]` | `u_tx_build/u_jobs.cells_r[..][5..6]`, eight of them, and `u_tx_build/u_plan.p_cells_r[6]` | 35.0 to 66.2 |
+| `u_tx_build/u_plan.u_queue.queue_read_r[1]` | `u_tx_build/u_jobs.cells_r[..][5..6]`, ten of them | 87.1 to 100.1 |
 
 The layout estimate's worst path runs from the read-hold select of a place
-context RAM to `o_axi_rready` (0 ps at the estimate's period of 2,572 ps),
+context RAM to `o_axi_rready` (0 ps at the estimate's period of 2,624 ps),
 then from the read-hold select of parse's input RAM to parse's packer job
-register (+66 ps) and to the transmit planner's fenced flag (+134 ps). The
-planner's path from its state to the fenced flag and the job table is the
-thinnest in the netlist; a run of the same planner RTL inside an earlier
-revision of the engine gave +162 ps for it.
+register (+139 ps) and from the transmit emitter to the job table's cell sum
+(+197 ps).
 
 ## Known issues
 
@@ -131,8 +128,8 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
 
 - Capsule latency misses its 24-cycle limit: 30 to 41 cycles on an idle
   engine, 71 for back-to-back short capsules, and up to 4,365 cycles under the
-  256-connection data load (seeds 1 to 24). Ingress and parse take more than their rows of the
-  budget, and place does not yet read control lists without a status, which
+  256-connection data load (seeds 1 to 24). Ingress and parse take more than
+  their rows of the budget, and place does not yet read control lists without a status, which
   the receive buffer offers. Every top test whose cap stays ready checks the
   limit and reports a miss as one error after its other checks, so seven
   functional tests and the two latency tests are listed for that error alone.
@@ -149,13 +146,12 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   1,448-byte segment and the TCP engine model often has nothing to send.
   Back-to-back CapsuleResp pass at 0.818 to 1.040 a cycle on rx over the
   draws of seeds 1 to 24 (0.983 on seed 1), one or more on rx and cap in only
-  one draw. A list read to its end inside a cell is
-  rewound through a cycle of the buffer's write side. Where the write side has
-  no cycle without a chunk (rx at one beat a cycle), each such read costs one
-  rx beat once the queues before the buffer are full (review case R6-04); at
-  rx_rate_full's load it costs nothing measurable. The bytes a rewind frees
-  are granted alone, and the TCP engine model sends each such grant as a
-  short segment.
+  one draw. A list read to its end inside a cell is rewound through a cycle of
+  the buffer's write side. Where the write side has no cycle without a chunk
+  (rx at one beat a cycle), each such read costs one rx beat once the queues
+  before the buffer are full (review case R6-04); at rx_rate_full's load it
+  costs nothing measurable. The bytes a rewind frees are granted alone, and
+  the TCP engine model sends each such grant as a short segment.
 - While rxcr is held low with more than eight grants waiting, the receive
   buffer takes no close or drained bytes, so fences wait for rxcr (R6-06).
 - A mode commit waits while the receive buffer's configuration queue is full,
@@ -211,13 +207,16 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   tests, because the environment has no interface for it.
 - tshark's NVMe/TCP dissector ignores PDO, so the capture check runs with
   transmit alignment code 0.
-- Timing at 3.0 ns is met with a thin margin on one path: the transmit
-  planner's state to its fenced flag and the job table, +11 ps on the netlist
-  in the last `make synth` (+162 ps in an earlier run of the same planner RTL).
+- Timing at 3.0 ns is met with thin margins, and they move by up to about
+  200 ps between runs of `make synth` on nearly the same RTL. In the run
+  before the transmit planner looked up both fenced bits ahead of its load
+  decision, its fenced flag missed by 86 ps and the receive buffer's status
+  path had +52 ps (+247 ps in the run above). The planner's queue head to
+  the job table is now the thinnest path (+87 ps).
 - Files over about 600 lines of logic, counted as lines that are neither blank
   nor comments: `ero_place` (806, about half of them port connections),
   `ero_rx_buf_credit` (744), `ero_top` (712, mostly connections),
-  `ero_tx_sched` (620), `ero_tx_intake` (617), `ero_tx_build_plan` (614) and
+  `ero_tx_sched` (620), `ero_tx_intake` (617), `ero_tx_build_plan` (618) and
   `ero_rx_buf_store` (603).
 - Mutants (`dv/mutants.tsv`, deliberate test bugs run on copies): all 30 rows
   are drawn and `make mutants` runs every unit's rows. 26 are killed, M003 and
