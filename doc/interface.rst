@@ -183,9 +183,10 @@ Data of a PDU whose data digest turns out wrong is placed, and so is later data
 of a failed command. The command's completion then carries ``CS_FAILED``.
 A PDU cut short by the close flag produces nothing beyond its bytes that
 reached the receive buffer before the close. Those are still placed or passed
-on, so a CAP_SQE cut after its first fragment ends without a last fragment. Raw types get only the layout check of the common header
-(HLEN, PDO, PLEN and the digest flags must describe a possible layout); their
-digests are not checked.
+on, so a CAP_SQE cut after its first fragment ends without a last fragment.
+Raw types get only the layout check of the common header (HLEN, PDO, PLEN and
+the digest flags must describe a possible layout); their digests are not
+checked.
 
 In the initiator role the queue logic must choose CIDs whose low 12 bits are
 unique among the open commands of all connections, because the context table
