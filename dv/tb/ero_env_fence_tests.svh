@@ -390,7 +390,7 @@ class ero_fence_firmware;
 
   // FRESH ENABLE
   // The TCP engine's stream starts again from offset 0 with new credit
-  task reopen(int unsigned conn, ero_conn_mode mode);
+  task reopen(int unsigned conn, ero_conn_mode mode, bit check_status = 1'b1);
     int unsigned waited = 0;
     while (env.in_flight.exists(
         conn
@@ -431,6 +431,7 @@ class ero_fence_firmware;
     end
     env.enable(conn, mode);
     if (tx != null) tx.open_window(conn);
+    if (!check_status) return;
     expect_status(conn, ST_ENABLED, ST_ALL, "after a new enable");
     expect_digest_errors(conn, "after a new enable");
   endtask

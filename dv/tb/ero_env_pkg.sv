@@ -16,5 +16,6 @@ package ero_env_pkg;
   `include "ero_env_capsule_tests.svh"
   `include "ero_env_fence_drain_tests.svh"
   `include "ero_env_wr_cap_tests.svh"
+  `include "ero_env_commit_fence_tests.svh"
 
 endpackage

@@ -194,6 +194,7 @@ module tb_top #(
     if (test == null) test = create_capsule_test(test_name, env);
     if (test == null) test = create_fence_drain_test(test_name, env);
     if (test == null) test = create_wr_cap_test(test_name, env);
+    if (test == null) test = create_commit_fence_test(test_name, env);
     if (test == null) begin
       $display("FAIL tb_top: no test named %s", test_name);
       $fatal(1, "tb_top: no test named %s", test_name);
