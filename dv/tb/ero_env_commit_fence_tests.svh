@@ -16,13 +16,13 @@ class ero_test_commit_fence extends ero_fence_test;
   localparam int unsigned GUAR_SMALL = 128;
   localparam int unsigned FRESH = 6;  // connections enabled for the first time while rxcr is held
   localparam int unsigned BACKUP = 3_000;  // traffic with rxcr held before the commits
-  localparam int unsigned HOLD_AFTER = 2_000;  // rxcr held after the last commit is written
   localparam int unsigned HELD_GRACE = 20_000;  // grants decided before a fence wait on rxcr
 
   bit close_variant;
+  int unsigned hold_after = 2_000;  // rxcr held after the last commit starts (+hold_after)
   bit ahead = 1'b1;  // another fence is in its sequence when the target is fenced
   int unsigned streams;  // connections 0 .. streams-1 carry reads
-  int unsigned guar_stream;
+  int unsigned guar_stream;  // +stream_guar; at 128 and 512 the queue was not seen to fill
   int unsigned target;
   int unsigned spare;
 
@@ -50,7 +50,8 @@ class ero_test_commit_fence extends ero_fence_test;
     streams = 24;
     guar_stream = 2048;
     void'($value$plusargs("stream_guar=%d", guar_stream));
-    ahead  = !$test$plusargs("alone");
+    ahead = !$test$plusargs("alone");
+    void'($value$plusargs("hold_after=%d", hold_after));
     target = streams;
     spare  = streams + 1;
   endfunction
@@ -189,6 +190,8 @@ class ero_test_commit_fence extends ero_fence_test;
     if (closed_seen != 0) $display("  %8d CLOSED of connection %0d read", closed_seen, target);
     foreach (entry_cycle[conn])
     $display("  %8d fence-complete entry of connection %0d read", entry_cycle[conn], conn);
+    $display("  connection %0d in this life: %0d bytes granted, %0d taken on rx", target,
+             env.credit.connection(target).granted, env.credit.connection(target).received);
     foreach (grant_cycle[i])
     $display(
         "  %8d grant of %0d bytes to connection %0d, offered from %0d",
@@ -292,15 +295,19 @@ class ero_test_commit_fence extends ero_fence_test;
     target_action = env.cycle;
     note($sformatf("%s of connection %0d", close_variant ? "close queued" : "FENCE answered", target
          ));
+    // Bytes the TCP engine sends against the enable's grant, all discarded. A request would come
+    // back as CAP_FLUSHED and take its data with it, so responses go on rx alone.
     if (!close_variant) begin
-      void'(traffic(target, 1000));
-      void'(traffic(target, 1000));
+      byte unsigned bytes[$];
+      for (int unsigned index = 0; index < 64; index++)
+      env.capsule_resp(target, 16'(env.rng.next32()), bytes);
+      env.stream(target, bytes);
     end
 
     // One more commit waits for room, and rxcr rises while it waits
     fork
       begin
-        env.wait_cycles(HOLD_AFTER);
+        env.wait_cycles(hold_after);
         env.credit_sink.ready_percent = 100;
         env.wait_cycles(2);
         release_cycle = env.cycle;
@@ -309,9 +316,10 @@ class ero_test_commit_fence extends ero_fence_test;
       reweigh(0, "mode change of connection 0");
     join
     filled = commit_response[$];
-    check(filled > release_cycle, $sformatf(
-          "%s answered at %0d, before rxcr was released at %0d, so the %s",
+    check(commit_written[$] < release_cycle && filled > release_cycle, $sformatf(
+          "%s written at %0d and answered at %0d, not around the release of rxcr at %0d, so the %s",
           commit_name[$],
+          commit_written[$],
           filled,
           release_cycle,
           "configuration queue was never full and the case was not reached"
