@@ -786,11 +786,14 @@ since the configuration queue already held writes after their response.
        the TCP engine goes ahead of the enable in the same way, and G is then
        granted after CLOSED and never retired.
      - high
-     - None yet. A commit would end only once the buffer reports its write
-       applied and the list reset taken by the write side, with the response,
-       BUSY and marks of the connection held until then. Listed in the known
-       issues.
-     - none (found by reading the documents)
+     - None yet. A commit that ended only once the buffer has applied its
+       write and the write side has taken the list reset would close it, at
+       the cost of every commit waiting while rxcr is held low. Listed in the
+       known issues.
+     - top tests commit_fence, commit_close and commit_fence_alone fill the
+       queue and then fence or close the connection, and pass: the marker or
+       close waits behind the streams in the stalled write side, and the
+       enable is taken first, so the case is not reached
    * - R8-02
      - A commit waits for rxcr, and every register write waits behind its
        response. ERR_POP can't be written, so the error log fills and later
