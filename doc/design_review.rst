@@ -790,8 +790,9 @@ since the configuration queue already held writes after their response.
        write and the write side has taken the list reset would close it, at
        the cost of every commit waiting while rxcr is held low. Listed in the
        known issues.
-     - top tests commit_fence, commit_close and commit_fence_alone fill the
-       queue and then fence or close the connection, and pass: the marker or
+     - top tests commit_fence_full, commit_close_full and
+       commit_fence_alone_full fill the queue and then fence or close the
+       connection, and pass: the marker or
        close waits behind the streams in the stalled write side, and the
        enable is taken first, so the case is not reached
    * - R8-02

@@ -153,6 +153,6 @@ TESTS += top_wr_cap:tb_top:dv/tb/tb_top_small.f:1,2,9:+test=wr_cap
 # A FENCE or a close of a connection right after its enable's response, while rxcr holds that
 # enable in the receive buffer's full configuration queue, behind another connection's fence or
 # with no other fence open. The reduced build has too few connections to fill the reset queue.
-TESTS += top_commit_fence:tb_top:dv/tb/tb_top_full.f:1,2:+test=commit_fence
-TESTS += top_commit_close:tb_top:dv/tb/tb_top_full.f:1,2:+test=commit_close
-TESTS += top_commit_fence_alone:tb_top:dv/tb/tb_top_full.f:1,2:+test=commit_fence,+alone,+stream_guar=256
+TESTS += top_commit_fence_full:tb_top:dv/tb/tb_top_full.f:1,2:+test=commit_fence
+TESTS += top_commit_close_full:tb_top:dv/tb/tb_top_full.f:1,2:+test=commit_close
+TESTS += top_commit_fence_alone_full:tb_top:dv/tb/tb_top_full.f:1,2:+test=commit_fence,+alone,+stream_guar=256

@@ -159,9 +159,9 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   behind it (R8-02). An enable that still waits in that queue after its
   response can be overtaken by a fence or close of the same connection, which
   can stop every later fence (R8-01, found by review). The top tests that fill
-  the queue and then fence or close the connection (commit_fence,
-  commit_close) do not reach it, because the marker or close waits behind the
-  streams in the stalled write side.
+  the queue and then fence or close the connection (commit_fence_full,
+  commit_close_full) do not reach it, because the marker or close waits behind
+  the streams in the stalled write side.
 - Transmit of 4 KiB data PDUs reaches 0.822 to 0.909 (small) and 0.873 to
   0.912 (full size) beats a cycle at the top in the tx_rate setup over seeds 1
   to 24, and 0.923 to 0.954 in the builder's unit test, not one: the emitter
