@@ -46,15 +46,25 @@ ERROR_WORD = re.compile(r"\berror\b", re.IGNORECASE)
 ERROR_COUNT = re.compile(r"FAIL [^:]*: (?:[^:,]*, )?\d+ errors\b")
 
 
+def parse_seeds(text):
+    """Seeds as 1,5 or 1-24, or None if the text is not such a list."""
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        if not (first.isdigit() and (last.isdigit() or not last)):
+            return None
+        seeds.extend(range(int(first), int(last or first) + 1))
+    return seeds
+
+
 def parse_test(entry):
     fields = entry.split(":")
     if len(fields) not in (4, 5):
         sys.exit(f"bad test entry {entry!r}: expected name:top:file list:seeds[:options]")
     name, top, files, seeds = fields[:4]
     test = {"name": name, "top": top, "files": files, "plusargs": [], "random_start": None}
-    try:
-        test["seeds"] = [int(seed) for seed in seeds.split(",")]
-    except ValueError:
+    test["seeds"] = parse_seeds(seeds)
+    if test["seeds"] is None:
         sys.exit(f"bad test entry {entry!r}: seeds must be numbers")
     for option in fields[4].split(",") if len(fields) == 5 else []:
         if re.fullmatch(r"\+\S+", option):
@@ -318,12 +328,9 @@ def main():
 
     tests = [parse_test(entry) for entry in args.tests]
     if args.seeds:
-        seeds = []
-        for part in args.seeds.split(","):
-            first, _, last = part.partition("-")
-            if not (first.isdigit() and (last.isdigit() or not last)):
-                sys.exit(f"bad seed list {args.seeds!r}")
-            seeds.extend(range(int(first), int(last or first) + 1))
+        seeds = parse_seeds(args.seeds)
+        if seeds is None:
+            sys.exit(f"bad seed list {args.seeds!r}")
         for test in tests:
             test["seeds"] = seeds
     names = [test["name"] for test in tests]
