@@ -1,6 +1,6 @@
 # Commands of the simulator (poppy) and of synthesis (gatesyn).
 
-TEAM_TOOLS := poppy gatesyn
+TEAM_TOOLS := poppy gatesyn laypnr
 
 # SIMULATOR
 # Templates for scripts/run_tests.py, which fills in {files}, {top}, {dir} (the build folder),
@@ -44,3 +44,11 @@ SYNTH_RUN = SYNTH_TOP='$(1)' SYNTH_SOURCES='$(2)' SYNTH_PARAMS='$(3)' SYNTH_KEEP
 # The timing summary of such a folder: $(call SYNTH_SUMMARY,folder). It fails on a missing or
 # unreadable report, and on negative slack.
 SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py $(1)
+
+# LAYOUT
+# The stock flow of OpenROAD-flow-scripts on laypnr, from a netlist of synthesis:
+# $(call PNR_RUN,unit,netlist,folder,cores). The flow's log is left in the folder.
+PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  WORK_HOME=$(abspath $(3)) NUM_CORES=$(4) OPENROAD_EXE=$$(command -v laypnr) \
+  > $(3)/flow.log 2>&1
