@@ -175,8 +175,37 @@ synth-unit: check-tools
 	  || { tail -n 30 $(UNIT_DIR)/synth.log; exit 1; }
 	@$(call SYNTH_SUMMARY,$(UNIT_DIR))
 
+# LAYOUT
+# make pnr synthesizes each unit of the top alone at full size, as make synth-unit does, and lays it
+# out with the stock flow from syn/config.mk and the constraints of make synth. A unit passes with
+# every net routed, no DRC violation of the router, no electrical violation and no negative setup
+# or hold slack at either corner (scripts/pnr_summary.py). PNR_JOBS units run at once, sharing the
+# cores, and PNR_UNITS may name some of them.
+PNR_UNITS ?= $(TOP_UNITS)
+PNR_DIR := $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_CORES = $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
+PNR_TARGETS = $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: $(PNR_TARGETS)
+
+pnr: check-tools
+	@failed=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_TARGETS) || failed=1; \
+	for unit in $(PNR_UNITS); do \
+	  echo "== $$unit"; cat $(PNR_DIR)/$$unit/summary.txt 2> /dev/null || echo "no layout summary"; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "pnr: FAILED"; exit 1; fi; \
+	echo "pnr: $(words $(PNR_UNITS)) units met"
+
+$(PNR_TARGETS): pnr-%: check-tools
+	@$(MAKE) --no-print-directory synth-unit UNIT=$*
+	@rm -rf $(PNR_DIR)/$*; mkdir -p $(PNR_DIR)/$*
+	@echo "layout of $* into $(PNR_DIR)/$*"
+	@$(call PNR_RUN,$*,$(SYNTH_DIR)/$*/$*.v,$(PNR_DIR)/$*,$(PNR_CORES)) \
+	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of $*: the flow failed"; exit 1; }
+	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR)/$* $*
+
 # NOT SET UP YET
-coverage pnr:
+coverage:
 	@echo "$@: not set up yet"; exit 1
 
 # CAPTURE CHECK

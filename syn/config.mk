@@ -1,11 +1,13 @@
-include $(DESIGN_DIR)/asap7.mk
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+include $(SYN_DIR)/asap7.mk
+include $(SYN_DIR)/floorplan.mk
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= ero_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 # The netlist of make synth, or of make synth-unit with DESIGN_NAME set to the unit
-export SYNTH_NETLIST_FILES ?= $(abspath $(DESIGN_DIR)/../build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v)
-export SDC_FILE = $(DESIGN_DIR)/ero_top.sdc
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v)
+export SDC_FILE = $(SYN_DIR)/ero_top.sdc
 
 # MACROS
 export ADDITIONAL_LEFS = $(ASAP7_MACRO_LEFS)
@@ -23,5 +25,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
+# A unit whose ports need more edge than its cells give gets a fixed die from floorplan.mk.
+ifneq ($(FLOORPLAN_DIE_$(DESIGN_NAME)),)
+export DIE_AREA = $(FLOORPLAN_DIE_$(DESIGN_NAME))
+export CORE_AREA = $(FLOORPLAN_CORE_$(DESIGN_NAME))
+else
+export CORE_UTILIZATION = $(or $(FLOORPLAN_UTILIZATION_$(DESIGN_NAME)),40)
+endif
+export PLACE_DENSITY = $(or $(FLOORPLAN_DENSITY_$(DESIGN_NAME)),0.55)
+
+# CHECKS
+# The final report's hook writes the figures that make pnr checks.
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
