@@ -198,7 +198,10 @@ pnr: check-tools
 
 $(PNR_TARGETS): pnr-%: check-tools
 	@$(MAKE) --no-print-directory synth-unit UNIT=$*
-	@rm -rf $(PNR_DIR)/$*; mkdir -p $(PNR_DIR)/$*
+	@rm -rf $(PNR_DIR)/$*; mkdir -p $(PNR_DIR)/$*/lef
+	@for macro in $(ASAP7_REGFILES); do \
+	  awk -f syn/regfile_lef.awk $(ASAP7_LEF_DIR)/$$macro.lef > $(PNR_DIR)/$*/lef/$$macro.lef; \
+	done
 	@echo "layout of $* into $(PNR_DIR)/$*"
 	@$(call PNR_RUN,$*,$(SYNTH_DIR)/$*/$*.v,$(PNR_DIR)/$*,$(PNR_CORES)) \
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of $*: the flow failed"; exit 1; }

@@ -9,6 +9,7 @@ ASAP7_MACROS := fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 ASAP7_MACRO_LIBS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 ASAP7_MACRO_LEFS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LEF_DIR)/$(macro).lef)
+ASAP7_REGFILES := $(filter fakeregfile_%,$(ASAP7_MACROS))
 
 # Slow corner (SS, 0.63 V, 100 C) for setup, fast corner (FF, 0.77 V, 25 C) for hold. The
 # macros have one corner only.
