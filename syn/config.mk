@@ -48,6 +48,12 @@ ifneq ($(FLOORPLAN_PINS_$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = $(FLOORPLAN_PINS_$(DESIGN_NAME))
 endif
 
+# CLOCK TREE
+# The tree builder spends skew on the data paths unless it is bounded. Units with many macros then
+# got 500 ps of skew and trees of 17 to 23 levels, so inputs met hold only through long buffer
+# chains that broke their setup. The skew is bounded to 80 ps.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
+
 # CHECKS
 # The final report's hook writes the figures that make pnr checks.
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl

@@ -11,3 +11,6 @@ FLOORPLAN_CORE_ero_cap_arb := 2 2 38 38
 FLOORPLAN_DIE_ero_crc := 0 0 240 240
 FLOORPLAN_CORE_ero_crc := 2 2 238 238
 FLOORPLAN_PINS_ero_crc := -min_distance 4 -min_distance_in_tracks
+
+# Control's detailed route left one net open where more nets met than tracks at a density of 0.55.
+FLOORPLAN_DENSITY_ero_ctl := 0.45
