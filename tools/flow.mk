@@ -38,7 +38,7 @@ SYNTH_THREADS ?= 2
 SYNTH_RUN = SYNTH_TOP='$(1)' SYNTH_SOURCES='$(2)' SYNTH_PARAMS='$(3)' SYNTH_KEEP='$(4)' \
   SYNTH_OUT='$(5)' SYNTH_LIBRARY_DIR='$(SYNTH_LIBRARY_DIR)' SYNTH_DEFINES='$(SYNTH_DEFINES)' \
   SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_THREADS='$(SYNTH_THREADS)' \
+  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_STAGES='$(SYNTH_STAGES)' \
   gatesyn --run-record $(5)/run.json tools/synth.tcl > $(5)/synth.log 2>&1
 
 # The timing summary of such a folder: $(call SYNTH_SUMMARY,folder). It fails on a missing or

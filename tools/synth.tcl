@@ -47,12 +47,20 @@ set_layout_estimate -figures {pin_trees 4}
 
 read_sdc [setting SYNTH_SDC]
 
+# Inner stages for eqcheck, when asked. They leave the netlist as it is. An old folder goes first,
+# so that no stage of an earlier run is left among them.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file delete -force $::env(SYNTH_STAGES)
+  lappend stage_options -stages $::env(SYNTH_STAGES)
+}
+
 # Build for speed. At the default balance gatesyn spends the time that the estimate of the layout
 # does not need on area (FLOW-041), and the netlist as it stands, whose wide selects it leaves for
 # placement to buffer, then misses the clock by 40 to 180 ps in the larger units from one seed to
 # the next. For speed it finds a period of its own (FLOW-040 then gives it), for 1% more area on
 # ingress. That period is one for the whole engine, so a unit that misses the clock sets it for all.
-synthesize -goal speed
+synthesize -goal speed {*}$stage_options
 
 # REPORTS
 report_results > $out/results.txt
