@@ -203,6 +203,22 @@ $(PNR_TARGETS): pnr-%: check-tools
 	@$(call PNR_RUN,$*,$(SYNTH_DIR)/$*/$*.v,$(PNR_DIR)/$*,$(PNR_CORES)) \
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of $*: the flow failed"; exit 1; }
 	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR)/$* $*
+	@$(MAKE) --no-print-directory pnr-eq-$*
+
+# EQUIVALENCE
+# make pnr-eq-UNIT proves the unit's routed netlist equal to its RTL, read with the RAMs on the
+# ASAP7 macros, which are compared at their pins. The synthesis of make pnr also writes its inner
+# stages, which guide the equivalence checker and do not change the netlist. Anything but a proof
+# fails, and the verdict is left in one line of BUILD/pnr/UNIT/equivalence.txt.
+include tools/equiv.mk
+PNR_EQ_TARGETS = $(addprefix pnr-eq-,$(PNR_UNITS))
+.PHONY: $(PNR_EQ_TARGETS)
+
+$(PNR_TARGETS): export SYNTH_STAGES = $(SYNTH_DIR)/$*/stages
+
+$(PNR_EQ_TARGETS): pnr-eq-%: check-tools
+	@echo "equivalence of $* ($(PNR_DIR)/$*)"
+	@$(call EQUIV_RUN,$*,$(PNR_DIR)/$*,$(SYNTH_DIR)/$*/stages,$(SYNTH_PARAMS_$*))
 
 # NOT SET UP YET
 coverage:
