@@ -4,7 +4,7 @@ gatesyn ref, and writes a one-line verdict. Exits 0 on a proof and 1 on anything
 
 import argparse
 import json
-import os
+import re
 import resource
 import shutil
 import subprocess
@@ -12,14 +12,17 @@ import sys
 import time
 from pathlib import Path
 
-# Findings of gatesyn ref after which an x of the reference has to count as a don't-care
-# (golden_x: dont_care). The text leaves these values open, and synthesis was free to pick any.
+# Findings of gatesyn ref that name values the text leaves open. Only a unit with one of these
+# may take an x of the reference as a don't-care (golden_x: dont_care), and only when asked.
 DONT_CARE_KINDS = ("x", "undriven", "full_case", "parallel_case")
 # Findings that the reference cannot stand for: no reference, three-state drivers and latches,
 # which the RTL never has.
 REFUSED_KINDS = ("stop", "z", "latch")
 # Findings that only name what is in the design
 NAME_KINDS = ("wire", "memory", "module", "file", "box")
+
+# An instance in the netlist: cell, name and the opening of its pins
+CELL_LINE = re.compile(r"^\s*(?!module\b)[A-Za-z_][A-Za-z0-9_]*\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(")
 
 EXIT_MEANINGS = {
     1: "not equivalent",
@@ -61,6 +64,8 @@ def main():
     parser.add_argument("--cell-lib", action="append", default=[])
     parser.add_argument("--macro-lib", action="append", default=[])
     parser.add_argument("--threads", type=int, default=1)
+    parser.add_argument("--dont-care", action="store_true",
+                        help="an x of the reference may take any value that serves")
     parser.add_argument("--budget-s", type=int, required=True)
     parser.add_argument("--memory-gb", type=int, required=True)
     parser.add_argument("sources", nargs="+")
@@ -106,12 +111,15 @@ def main():
     if refused:
         return verdict(False, f"the reference has {', '.join(refused)}, see {inputs / 'ref.findings'}")
     open_values = {kind: len(findings[kind]) for kind in DONT_CARE_KINDS if kind in findings}
+    if args.dont_care and not open_values:
+        return verdict(False, "don't-care asked for, but the reference leaves no value open")
     (work / "findings.txt").write_text("".join(
         f"{kind} {place}\n" for kind, places in sorted(findings.items())
         if kind not in NAME_KINDS for place in places))
 
     # INPUTS
     shutil.copy(netlist, inputs / "net.v")
+    cells = sum(1 for line in netlist.open() if CELL_LINE.match(line))
     shutil.copytree(args.stages, inputs / "stages")
 
     # JOB
@@ -124,7 +132,7 @@ def main():
         f"verilog_design2_top: '{unit}'",
         f"liberty_files: {quoted(args.cell_lib + args.macro_lib)}",
         "mode: replace",
-        f"golden_x: {'dont_care' if open_values else 'free'}",
+        f"golden_x: {'dont_care' if args.dont_care else 'free'}",
         "coarse_cells: true",
         "clock: ['i_clk']",
         "hints: ['in/stages']",
@@ -147,23 +155,30 @@ def main():
         return verdict(False, f"the checker did not stop within {args.budget_s + 600} s")
     seconds = time.monotonic() - start
     peak_gb = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
-    figures = f"{seconds:.0f} s, {peak_gb:.1f} GB peak"
+    try:
+        report = json.loads((work / "report.json").read_text())
+        peak_gb = max(peak_gb, report["resources"]["peak_rss_mb"] / 1024)
+    except (OSError, KeyError, TypeError, ValueError):
+        report = None
+    figures = f"{cells} cells, {seconds:.0f} s, {peak_gb:.1f} GB peak"
     if code != 0:
         meaning = EXIT_MEANINGS.get(code, "unknown exit code")
         return verdict(False, f"exit {code} ({meaning}), {figures}, see {work / 'eqcheck.log'}")
     try:
-        report = json.loads((work / "report.json").read_text())
         proved = report["verdict"] == "EQUIVALENT" and report["exit_code"] == 0
         compared = report["comparison"]["compare_points_compared"]
-    except (OSError, KeyError, ValueError) as error:
-        return verdict(False, f"exit 0, but the report is missing or unreadable: {error}")
+    except (KeyError, TypeError) as error:
+        return verdict(False, f"exit 0, but the report is missing or unreadable: {error!r}")
     if not proved:
         return verdict(False, f"exit 0, but the report says {report['verdict']}")
-    dont_care = ""
-    if open_values:
-        counts = ", ".join(f"{kind} {count}" for kind, count in open_values.items())
-        dont_care = f", values the RTL leaves open taken as don't-care ({counts})"
-    return verdict(True, f"{compared} points, mode replace{dont_care}, {figures}")
+    counts = ", ".join(f"{kind} {count}" for kind, count in open_values.items())
+    if args.dont_care:
+        values = f", values the RTL leaves open taken as don't-care ({counts})"
+    elif open_values:
+        values = f", values the RTL leaves open held free ({counts})"
+    else:
+        values = ""
+    return verdict(True, f"{compared} points, mode replace{values}, {figures}")
 
 
 if __name__ == "__main__":
