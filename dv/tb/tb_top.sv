@@ -64,11 +64,14 @@ module tb_top #(
   logic irq;
 
   // DESIGN
-  ero_top #(
-      .CONNS      (CONNS),
-      .CONTEXTS   (CONTEXTS),
-      .RXBUF_BYTES(RXBUF_BYTES)
-  ) dut (
+  // A netlist has the parameters of its synthesis built in and takes none, so the testbench must be
+  // given the same ones.
+`ifdef ERO_NETLIST
+  `define ERO_DUT ero_top
+`else
+  `define ERO_DUT ero_top #(.CONNS(CONNS), .CONTEXTS(CONTEXTS), .RXBUF_BYTES(RXBUF_BYTES))
+`endif
+  `ERO_DUT dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_rx_tvalid   (rx.tvalid),
@@ -163,6 +166,65 @@ module tb_top #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({irq, txcr.ready}))
   else $error("tb_top: unknown interrupt or txcr ready");
+
+  // RESET FROM X
+  // Every control output must be known at the first two edges after a reset ends, even when the
+  // design starts with every register at X.
+  localparam int CONTROLS = 17;
+  localparam string CONTROL_NAMES[CONTROLS] = '{
+      "o_rx_tready",
+      "o_rxcr_valid",
+      "o_tx_tvalid",
+      "o_txcr_ready",
+      "o_cap_tvalid",
+      "o_wr_tready",
+      "o_axi_awvalid",
+      "o_axi_wvalid",
+      "o_axi_bready",
+      "o_axi_arvalid",
+      "o_axi_rready",
+      "o_axil_awready",
+      "o_axil_wready",
+      "o_axil_bvalid",
+      "o_axil_arready",
+      "o_axil_rvalid",
+      "o_irq"
+  };
+  logic [CONTROLS-1:0] controls;
+
+  assign controls = {
+    rx.tready,
+    rxcr.valid,
+    tx.tvalid,
+    txcr.ready,
+    cap.tvalid,
+    wr.tready,
+    axi.awvalid,
+    axi.wvalid,
+    axi.bready,
+    axi.arvalid,
+    axi.rready,
+    axil.awready,
+    axil.wready,
+    axil.bvalid,
+    axil.arready,
+    axil.rvalid,
+    irq
+  };
+
+  function automatic string unknown_controls(logic [CONTROLS-1:0] values);
+    string names = "";
+    for (int i = 0; i < CONTROLS; i++) begin
+      if ($isunknown(values[CONTROLS-1-i])) names = {names, " ", CONTROL_NAMES[i]};
+    end
+    return names;
+  endfunction
+
+  assert property (@(posedge clk) $rose(rst_n) |-> !$isunknown(controls))
+  else $error("tb_top: unknown as reset ends:%s", unknown_controls($sampled(controls)));
+
+  assert property (@(posedge clk) $past(rst_n) && !$past(rst_n, 2) |-> !$isunknown(controls))
+  else $error("tb_top: unknown a cycle after reset:%s", unknown_controls($sampled(controls)));
 
   // ENVIRONMENT
   ero_env env;
