@@ -22,6 +22,12 @@ SIM_RANDOM_RUN_CMD := poppy sim -f {files} --top {top} --seed {seed} +seed={seed
   $(SIM_RANDOM_START)
 export SIM_BUILD_CMD SIM_RUN_CMD SIM_RANDOM_BUILD_CMD SIM_RANDOM_RUN_CMD
 
+# Options of a netlist's build and run: the cell models' specify blocks off (no delays and no
+# timing checks), and at most SIM_NETLIST_THREADS threads.
+SIM_NETLIST_THREADS ?= 2
+SIM_NETLIST_OPTIONS = -nospecify --threads $(SIM_NETLIST_THREADS) \
+  --build-threads $(SIM_NETLIST_THREADS)
+
 # SYNTHESIS
 # Lint of one build: $(call SYNTH_LINT,top,file list). It refuses latches, combinational loops
 # and undriven or multiply driven nets.
