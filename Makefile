@@ -204,6 +204,48 @@ $(PNR_TARGETS): pnr-%: check-tools
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of $*: the flow failed"; exit 1; }
 	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR)/$* $*
 
+# NETLIST SIMULATION
+# make pnr-gls synthesizes the whole engine at full size (make synth) and runs the loopback test on
+# its netlist in the simulator, from X, with the scoreboard and every testbench check on. The cells
+# are the platform's models without timing and the RAMs are the macro models. tb_top fails the run
+# if a control output is unknown as reset ends or a cycle later. Before the run, lint checks the
+# testbench's instance against the netlist's ports, and every clock pin must be on i_clk, because a
+# buffered clock could race its data in a run without delays. GLS_SYNTH=no takes the netlist of the
+# last make synth. pnr-gls is added to PNR_TARGETS below the pnr-% rule, which is for units only.
+GLS_DIR = $(BUILD)/gls
+GLS_NETLIST = $(SYNTH_DIR)/ero_top/ero_top.v
+GLS_SYNTH ?= yes
+GLS_CELL_MODELS := $(addprefix $(ASAP7_DIR)/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GLS_TEST = gls_tx_loop:tb_top:$(GLS_DIR)/tb_top_netlist.f:1:+test=tx_loop
+PNR_TARGETS += pnr-gls
+.PHONY: pnr-gls
+
+pnr-gls: check-tools
+	@failed=0; \
+	if [ "$(GLS_SYNTH)" = yes ]; then \
+	  rm -f $(GLS_NETLIST); $(MAKE) --no-print-directory synth || failed=1; \
+	fi; \
+	test -s $(GLS_NETLIST) || { echo "pnr-gls: no netlist $(GLS_NETLIST)"; exit 1; }; \
+	for model in $(GLS_CELL_MODELS); do \
+	  test -f $$model || { echo "pnr-gls: no cell model $$model"; exit 1; }; \
+	done; \
+	stray=$$(grep -oE '\.(CLK|clk|rclk|wclk)\([^)]*\)' $(GLS_NETLIST) | \
+	  { grep -v '(i_clk)' || true; }); \
+	test -z "$$stray" || \
+	  { echo "pnr-gls: clock pins off i_clk: $$(echo $$stray | head -c 200)"; exit 1; }; \
+	mkdir -p $(GLS_DIR); \
+	$(PYTHON) scripts/netlist_ports.py $(GLS_NETLIST) ero_top $(GLS_DIR)/ero_top_ports.v; \
+	verilator --lint-only --timing --top-module tb_top -f dv/tb/tb_top_netlist.f \
+	  $(GLS_DIR)/ero_top_ports.v || { echo "pnr-gls: tb_top does not fit the netlist"; exit 1; }; \
+	printf '%s\n' "-f dv/tb/tb_top_netlist.f" "$(SIM_NETLIST_OPTIONS)" $(GLS_CELL_MODELS) \
+	  $(abspath $(GLS_NETLIST)) > $(GLS_DIR)/tb_top_netlist.f; \
+	$(PYTHON) scripts/run_tests.py --out $(GLS_DIR)/test --simulators sim --jobs 1 \
+	  "$(GLS_TEST)" || failed=1; \
+	if [ $$failed -ne 0 ]; then echo "pnr-gls: FAILED"; exit 1; fi; \
+	echo "pnr-gls: the netlist passed tx_loop and left reset with every control output known"
+
 # NOT SET UP YET
 coverage:
 	@echo "$@: not set up yet"; exit 1

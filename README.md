@@ -78,6 +78,12 @@ about three minutes on two cores), `make model`
 (Murphi models, needs the Debian package rumur), `make synth` and
 `make synth-unit UNIT=name` (synthesis at full size on ASAP7), `make format`.
 `make pcap` needs tshark and a Python with scapy (`.ci/run` installs both).
+`make pnr-gls`, which `make pnr` also runs, synthesizes the whole engine at
+full size as `make synth` does and runs the loopback test (`tx_loop`, seed 1)
+on the netlist in the simulator, from X, with the ASAP7 cell models without
+timing and the macro models of `dv/macros/`. The testbench's instance is
+linted against the netlist's ports first. `GLS_SYNTH=no` reuses the netlist
+of the last `make synth`.
 The commands of the team's simulator and synthesis tool sit in `tools/` (see
 `tools/README.rst`); the rest of the project calls them through make.
 
@@ -106,8 +112,18 @@ every test on those seeds in place of its own.
 | whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +376 ps (period 2,624 ps), netlist +87 ps; 1,227,851 cells, 729,680 um2 | `make synth` |
 | paths from the reset input `i_rst_n` alone, in the same run | netlist +731 ps (to the receive buffer's read aligner); the estimate's listed paths from `i_rst_n` +463 ps or more at its period of 2,624 ps | `make synth` (`reset_worst_slack_ps`) |
 | worst netlist slack per unit inside the whole design | tx_build +87, ingress +163, rx_buf +247, tx_sched +271, parse +274, top +452, ctl +464, place +471, intake +547, crc +853, merges +1,670 or more (ps) | `make synth` |
+| netlist of the whole design at full size (1,227,851 cells) in the simulator from X, loopback test `tx_loop` seed 1, both roles and both paths | passes with the figures of the RTL run (9,398 cycles, 318,320 rx bytes, 153 cap records, 273,089 bytes placed in 222 writes, 40 raw entries); every control output known as reset ends and a cycle later; build 8 s, run 66 s, against 6 s for `top_tx_loop_full` on the RTL in `make test` | `make pnr-gls` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
 | receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, no grant after a disable, and a message that raises all-arrived carries the list positions of the connection's newest chunk event (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30), all-arrived raised after record bytes (step 33); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
+
+The netlist run starts every register at X and holds reset for the
+testbench's usual 16 cycles. tb_top fails any run in which a control output
+is unknown at the first or second edge after a reset ends. The control
+outputs are every valid and ready of the streams, rxcr, txcr, AXI4 and
+AXI4-Lite, and `o_irq`. Data, keep, last, user, ID, address, length, size,
+burst and response outputs are left out, because they count only while their
+valid is high. The module assertions of the RTL are not in the netlist, so
+the netlist run has the testbench's checks alone.
 
 The ten worst netlist endpoints of `make synth` (ideal clock, slow corner):
 
