@@ -112,7 +112,7 @@ every test on those seeds in place of its own.
 | whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +376 ps (period 2,624 ps), netlist +87 ps; 1,227,851 cells, 729,680 um2 | `make synth` |
 | paths from the reset input `i_rst_n` alone, in the same run | netlist +731 ps (to the receive buffer's read aligner); the estimate's listed paths from `i_rst_n` +463 ps or more at its period of 2,624 ps | `make synth` (`reset_worst_slack_ps`) |
 | worst netlist slack per unit inside the whole design | tx_build +87, ingress +163, rx_buf +247, tx_sched +271, parse +274, top +452, ctl +464, place +471, intake +547, crc +853, merges +1,670 or more (ps) | `make synth` |
-| netlist of the whole design at full size (1,227,851 cells) in the simulator from X, loopback test `tx_loop` seed 1, both roles and both paths | passes with the figures of the RTL run (9,398 cycles, 318,320 rx bytes, 153 cap records, 273,089 bytes placed in 222 writes, 40 raw entries); every control output known as reset ends and a cycle later; build 8 s, run 66 s, against 6 s for `top_tx_loop_full` on the RTL in `make test` | `make pnr-gls` |
+| netlist of the whole design at full size (1,227,851 cells) in the simulator from X, loopback test `tx_loop` seed 1, both roles and both paths | passes with the figures of the RTL run (9,398 cycles, 318,320 rx bytes, 153 cap records, 273,089 bytes placed in 222 writes, 40 raw entries); every control output known as reset ends and a cycle later; build 9 s, run 69 s, whole target with synthesis 10 min 43 s, against 6 s for `top_tx_loop_full` on the RTL in `make test` | `make pnr-gls` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
 | receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, no grant after a disable, and a message that raises all-arrived carries the list positions of the connection's newest chunk event (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30), all-arrived raised after record bytes (step 33); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
 
