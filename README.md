@@ -125,7 +125,7 @@ every test on those seeds in place of its own.
 | paths from the reset input `i_rst_n` alone, in the same run | netlist +731 ps (to the receive buffer's read aligner); the estimate's listed paths from `i_rst_n` +463 ps or more at its period of 2,624 ps | `make synth` (`reset_worst_slack_ps`) |
 | worst netlist slack per unit inside the whole design | tx_build +87, ingress +163, rx_buf +247, tx_sched +271, parse +274, top +452, ctl +464, place +471, intake +547, crc +853, merges +1,670 or more (ps) | `make synth` |
 | netlist of the whole design at full size (1,227,851 cells) in the simulator from X, loopback test `tx_loop` seed 1, both roles and both paths | passes with the figures of the RTL run (9,398 cycles, 318,320 rx bytes, 153 cap records, 273,089 bytes placed in 222 writes, 40 raw entries); every control output known as reset ends and a cycle later; build 9 s, run 69 s, whole target with synthesis 10 min 43 s, against 6 s for `top_tx_loop_full` on the RTL in `make test` | `make pnr-gls` |
-| layout of each unit alone at full size, 3.0 ns, worst setup slack at WC and hold slack at either corner (ps) | met: ero_axi_rd_mux +857 / +23, ero_ntc_merge +762 / +27, ero_cap_arb +701 / +25, ero_crc +1,232 / +16, ero_tx_intake +25 / +19, ero_tx_sched +921 / +17, ero_rx_ingress +540 / +15, ero_rx_buf +116 / +15, ero_ctl +121 / +17; missed: ero_tx_build -345 / -0.1, ero_rx_parse +146 / -253 with 87 slew violations; ero_place not finished (see known issues) | `make pnr-UNIT` (layout step on the netlist of `make synth-unit`) |
+| layout of each unit alone at full size, 3.0 ns, worst setup slack at WC and hold slack at either corner (ps) | met: ero_axi_rd_mux +857 / +23, ero_ntc_merge +762 / +27, ero_cap_arb +701 / +25, ero_crc +1,232 / +16, ero_tx_intake +434 / +13, ero_tx_sched +921 / +17, ero_rx_ingress +540 / +15, ero_rx_buf +116 / +15, ero_ctl +121 / +17; missed: ero_tx_build -345 / -0.1, ero_rx_parse +146 / -253 with 87 slew violations; ero_place not finished (see known issues) | `make pnr-UNIT` (layout step on the netlist of `make synth-unit`) |
 | equivalence of the routed netlist with its RTL | proved for ero_cap_arb (622 points), ero_crc (1,941) and ero_rx_ingress (8,481), on layouts made before the last settings change; not run on the other units | `make pnr-eq-UNIT` |
 | scheduler proofs at 4 connections | nothing lost (unbounded, k-induction), no overdraw (bounded, depth 16), progress within the bound (bounded, depth 30, two connections active), no job of a fenced connection from the second cycle after its mark (bounded, depth 20), covers: all pass | `make formal` |
 | receive buffer credit proofs at 4 connections, on the credit engine | pool never overdrawn and no grant to a fenced, closed or disabled connection (unbounded, k-induction); conservation with bytes freed without an arrival (a rewound tail), reservation within G + K, pool and shares within the buffer, fence and close rules, after a close no grant but the one offered on rxcr, whose bytes the close retires, no grant after a disable, and a message that raises all-arrived carries the list positions of the connection's newest chunk event (bounded: depth 18 from reset, depth 34 after a fixed 20-cycle opening that enables two connections): all pass. Covers, at depth 37: a kept grant leaving after the close (step 26), a disable with no grant waiting (step 27), a fenced connection with unused credit (step 30), all-arrived raised after record bytes (step 33); freed credit granted again, rewound tail bytes granted again, and a flush with close after credit was taken (step 36); no cover reaches lending beyond G | `make formal` |
@@ -275,9 +275,9 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   from -336 to -0.1 ps; not run again since), and ero_place (306,000 cells and
   366 macros; its one run, before the skew bound, was stopped in global
   routing after 55 minutes, so it has no figure). The units that met were
-  laid out at different points of the settings: ero_ctl and ero_tx_build with
-  all of them; ero_rx_ingress, ero_rx_buf, ero_tx_sched, ero_crc and
-  ero_tx_intake before the skew bound; ero_cap_arb, ero_axi_rd_mux and
+  laid out at different points of the settings: ero_ctl, ero_tx_intake and
+  ero_tx_build with all of them; ero_rx_ingress, ero_rx_buf, ero_tx_sched and
+  ero_crc before the skew bound; ero_cap_arb, ero_axi_rd_mux and
   ero_ntc_merge before the skew bound, the hold margin and the register-file
   abstracts (they have no macros). None of these was run again after the last
   change, and no full `make pnr` has run. Equivalence was proved on three
