@@ -382,12 +382,13 @@ after that may still be arriving. The next burst of that data then starts
 inside the same block. Strobes mark the bytes written. Writes of one
 connection carry one AXI ID while it has writes outstanding, and different
 connections never share an ID. At most 32 writes are outstanding, and at most
-``WR_CAP`` of one connection. A new ``WR_CAP``, ``BURST_MIN`` or ``HOLD_CAP``
+``WR_CAP`` of one connection, a write counting from when place plans it. A new ``WR_CAP``, ``BURST_MIN`` or ``HOLD_CAP``
 applies from the register write's response, at each connection's next planned
 or answered write, burst plan or record read respectively. Nothing planned is
-recalled, so after the response a connection at or above a lowered
-``WR_CAP`` still issues the writes it had planned (up to nine wait for AW, and
-at most one while AWREADY stays high) and one more. A connection stopped at an old cap may wait for its next write response
+recalled, so after the response a connection whose planned and outstanding
+writes together reach a lowered ``WR_CAP`` still issues the writes it had
+planned (up to nine wait for AW, and at most one while AWREADY stays high) and
+one more. A connection stopped at an old cap may wait for its next write response
 or for one of its held completions to leave. Reads fetch extent lists and, on
 transmit, payload. At most 64 reads are outstanding. Each read has its own ID,
 so read data may return in any order across IDs.
@@ -544,7 +545,7 @@ address    name             type  fields
 0x000      ID               RO    0x45524F31
 0x004      PARAMS           RO    CONNS (15..0), CONTEXTS / 16 (31..16)
 0x008      STATUS           RO    INIT_DONE (0)
-0x010      WR_CAP           RW    writes outstanding per connection (5..0), 1..32, reset 4; other values are ignored
+0x010      WR_CAP           RW    writes planned or outstanding per connection (5..0), 1..32, reset 4; other values are ignored
 0x014      BURST_MIN        RW    minimum write burst in bytes (12..0), reset 512
 0x018      QUANTUM          RW    DRR base quantum in bytes (15..0), reset 512
 0x01C      POOL_CAP         RW    work requests per connection in the pool (9..0), reset 64

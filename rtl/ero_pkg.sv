@@ -102,7 +102,7 @@ package ero_pkg;
 
   // Global settings written by registers
   typedef struct packed {
-    logic [5:0]  wr_cap;     // outstanding writes per connection, 1..32
+    logic [5:0]  wr_cap;     // planned and outstanding writes per connection, 1..32
     logic [12:0] burst_min;  // minimum write burst, bytes
     logic [15:0] quantum;    // DRR base quantum, bytes
     logic [9:0]  pool_cap;   // work requests per connection in the pool
