@@ -117,8 +117,8 @@ every test on those seeds in place of its own.
 | capsule latency, idle engine | 30 to 41 cycles, and 71 for back-to-back 24-byte capsules, limit 24 (missed) | `make test` (top tests cqe, ddgst, small_g, retry, split, hold, latency, slices: "capsule latency max") |
 | capsule latency, 256 connections of data load | up to 3,109 cycles on seed 1, and up to 4,365 over seeds 1 to 24, limit 24 (missed) | `make test` (top test latency_full), with `TEST_SEEDS=1-24` |
 | capsule latency budget per unit | receive buffer at most 4 cycles (row 4); parse 3 (row 2); place 11 from the ready bit to cap (rows 9 and 2) | `make test` (rx_buf_latency, assertion in parse, place unit test) |
-| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows, each then opened at once by exactly the bytes its connection owes, weights (1 to 15) and transmit alignment codes drawn per connection and each payload at a 4 KiB boundary or 1 to 63 bytes past it at even odds, QUANTUM at its reset value, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, tx always ready, between the 10% and 90% byte marks | 0.822 to 0.909 beats a cycle, 0.873 to 0.912 at full size, over the draws of seeds 1 to 24 (0.894 and 0.911 on seed 1), target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full), with `TEST_SEEDS=1-24` |
-| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | 0.689 to 0.756 PDUs a cycle at the top, 0.742 to 0.771 at full size, 0.647 to 0.680 in the unit test, over seeds 1 to 24 (0.737, 0.759 and 0.672 on seed 1), target 0.5 | `make test` (top tests tx_rate, tx_rate_full, unit test tx_build_rate_resp), with `TEST_SEEDS=1-24` |
+| transmit, 4 KiB C2HData with both digests, MSS 1,448: 8 requests on each of 4 connections (4 on each of 8 at full size) queued behind closed windows, each then opened at once by exactly the bytes its connection owes, weights (1 to 15) and transmit alignment codes drawn per connection and each payload at a 4 KiB boundary or 1 to 63 bytes past it at even odds, QUANTUM at its reset value, reads answered 4 to 40 cycles after AR with beats of different reads interleaved, NOTIFY on each request at even odds, tx and cap always ready, between the 10% and 90% byte marks | at least 0.80 beats a cycle at both sizes, a floor set below the lowest draw seen: 0.822 to 0.924, and 0.841 to 0.924 at full size, over the draws of seeds 1 to 400 (0.894 and 0.911 on seed 1); target 1.0 (missed) | `make test` (top tests tx_rate, tx_rate_full), with `TEST_SEEDS=1-400` |
+| transmit, back-to-back CapsuleResp with header digest, in the same setup with 48 requests on each connection, and in the builder's unit test with 4 connections at weight 1 and a quantum of 16 KiB, fed while each owes under 2,500 bytes, with windows topped up while below 16 KiB | at the top at least 0.65 PDUs a cycle at both sizes, a floor set below the lowest draw seen: 0.675 to 0.764, and 0.733 to 0.775 at full size, over seeds 1 to 400; 0.647 to 0.680 in the unit test over seeds 1 to 24 (0.737, 0.759 and 0.672 on seed 1); target 0.5 | `make test` (top tests tx_rate and tx_rate_full with `TEST_SEEDS=1-400`, unit test tx_build_rate_resp with `TEST_SEEDS=1-24`) |
 | fairness, 32 backlogged connections at weights 1, 2 and 4, 100,000 cycles | 0.72% worst share error with 16 KiB PDUs, 0.66% with 64 to 400-byte PDUs (limit 2%) | `make test` (top tests tx_fair_full, tx_fair_short_full) |
 | transmit, one connection's payload reads withheld | others' rate 4.4% lower (limit 5%, taken from the receive host-stall target) | `make test` (top test tx_stall) |
 | whole design at full size, slow corner, 3.0 ns, every path timed (those from `i_rst_n` included) | setup met: layout estimate +376 ps (period 2,624 ps), netlist +87 ps; 1,227,851 cells, 729,680 um2 | `make synth` |
@@ -192,11 +192,11 @@ is expected to show and the reason. Missed targets, limits and weaknesses:
   the queue and then fence or close the connection (commit_fence_full,
   commit_close_full) do not reach it, because the marker or close waits behind
   the streams in the stalled write side.
-- Transmit of 4 KiB data PDUs reaches 0.822 to 0.909 (small) and 0.873 to
-  0.912 (full size) beats a cycle at the top in the tx_rate setup over seeds 1
-  to 24, and 0.923 to 0.954 in the builder's unit test, not one: the emitter
-  takes one chunk a cycle, and every header area, data digest and landing
-  cell a segment touches takes a chunk.
+- Transmit of 4 KiB data PDUs reaches at least 0.80 beats a cycle at the top
+  in the tx_rate setup (a floor below the lowest of seeds 1 to 400, 0.822
+  small and 0.841 full size), and 0.923 to 0.954 in the builder's unit test
+  over seeds 1 to 24, not one: the emitter takes one chunk a cycle, and every
+  header area, data digest and landing cell a segment touches takes a chunk.
 - Fences complete one at a time, so a connection whose host never answers
   its writes or reads holds back the completion (not the stop) of every later
   fence (review case R4-01).
