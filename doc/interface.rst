@@ -379,19 +379,20 @@ an extent, and at the connection's last granted byte when all of its granted
 credit has arrived. Place judges that from the receive buffer's state when it
 plans the burst, at least 9 cycles before the burst's AW, so credit granted
 after that may still be arriving. The next burst of that data then starts
-inside the same block. Strobes mark the bytes written. Writes of one
-connection carry one AXI ID while it has writes outstanding, and different
-connections never share an ID. At most 32 writes are outstanding, and at most
-``WR_CAP`` of one connection, a write counting from when place plans it. A new ``WR_CAP``, ``BURST_MIN`` or ``HOLD_CAP``
-applies from the register write's response, at each connection's next planned
-or answered write, burst plan or record read respectively. Nothing planned is
-recalled, so after the response a connection whose planned and outstanding
-writes together reach a lowered ``WR_CAP`` still issues the writes it had
-planned (up to nine wait for AW, and at most one while AWREADY stays high) and
-one more. A connection stopped at an old cap may wait for its next write response
-or for one of its held completions to leave. Reads fetch extent lists and, on
-transmit, payload. At most 64 reads are outstanding. Each read has its own ID,
-so read data may return in any order across IDs.
+inside the same block. Strobes mark the bytes written. Writes of one connection
+carry one AXI ID while it has writes outstanding, and different connections
+never share an ID. At most 32 writes are outstanding, and at most ``WR_CAP`` of
+one connection, a write counting from when place plans it until its response. A
+new ``WR_CAP``, ``BURST_MIN`` or ``HOLD_CAP`` applies from the register write's
+response, at each connection's next planned or answered write, burst plan or
+record read respectively. Nothing planned is recalled, so after the response a
+connection whose planned and outstanding writes together reach a lowered
+``WR_CAP`` still issues the writes it had planned (up to nine wait for AW, and
+at most one while AWREADY stays high) and one more. A connection stopped at an
+old cap may wait for its next write response or for one of its held completions
+to leave. Reads fetch extent lists and, on transmit, payload. At most 64 reads
+are outstanding. Each read has its own ID, so read data may return in any order
+across IDs.
 
 The targets hold for a write-response latency of up to 400 cycles. Beyond it
 the receive rate falls, and nothing is lost.
